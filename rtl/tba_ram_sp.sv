@@ -1,0 +1,175 @@
+// Single-port RAM wrapper that maps large arrays onto the ASAP7 SRAM macros.
+module tba_ram_sp #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic                     i_clk,
+    input  logic                     i_en,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_addr,
+    input  logic [WIDTH-1:0]         i_wdata,
+    output logic [WIDTH-1:0]         o_rdata
+);
+
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+
+  // MACRO CHOICE
+  localparam int unsigned KIND_FLOPS = 0;
+  localparam int unsigned KIND_256X32 = 1;
+  localparam int unsigned KIND_256X34 = 2;
+  localparam int unsigned KIND_2048X39 = 3;
+  localparam int unsigned KIND_128X64 = 4;
+  localparam int unsigned KIND_256X256 = 5;
+  localparam int unsigned KIND_64X256 = 6;
+
+  function automatic int unsigned pick_kind();
+    if (DEPTH * WIDTH <= 4096) return KIND_FLOPS;
+    if (WIDTH <= 32) return KIND_256X32;
+    if (WIDTH <= 34) return KIND_256X34;
+    if (WIDTH <= 39 && DEPTH >= 1024) return KIND_2048X39;
+    if (WIDTH <= 64) return KIND_128X64;
+    if (DEPTH <= 64) return KIND_64X256;
+    return KIND_256X256;
+  endfunction
+
+  localparam int unsigned KIND = pick_kind();
+  localparam int unsigned MACRO_W = (KIND == KIND_256X32) ? 32 :
+                                    (KIND == KIND_256X34) ? 34 :
+                                    (KIND == KIND_2048X39) ? 39 :
+                                    (KIND == KIND_128X64) ? 64 : 256;
+  localparam int unsigned MACRO_D = (KIND == KIND_2048X39) ? 2048 :
+                                    (KIND == KIND_128X64) ? 128 :
+                                    (KIND == KIND_64X256) ? 64 : 256;
+  localparam int unsigned MACRO_AW = $clog2(MACRO_D);
+  localparam int unsigned N_COL = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned N_ROW = (DEPTH + MACRO_D - 1) / MACRO_D;
+  localparam int unsigned ROW_W = (N_ROW > 1) ? $clog2(N_ROW) : 1;
+  localparam int unsigned PAD_W = N_COL * MACRO_W;
+
+  if (KIND == KIND_FLOPS) begin : g_flops
+
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= mem_r[i_addr];
+        end
+      end
+    end
+
+    assign o_rdata = rdata_r;
+
+  end else begin : g_macro
+
+    logic [N_ROW-1:0][PAD_W-1:0] row_rdata;
+    logic [PAD_W-1:0]            wdata_pad;
+    logic [ROW_W-1:0]            row_sel;
+    logic [ROW_W-1:0]            row_sel_r;
+    logic [MACRO_AW-1:0]         macro_addr;
+
+    assign wdata_pad = PAD_W'(i_wdata);
+    assign macro_addr = i_addr[MACRO_AW-1:0];
+
+    if (N_ROW > 1) begin : g_rows
+      assign row_sel = ROW_W'(i_addr >> MACRO_AW);
+    end else begin : g_one_row
+      assign row_sel = '0;
+    end
+
+    // Row select follows the read data by one cycle
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        row_sel_r <= row_sel;
+      end
+    end
+
+    for (genvar row = 0; row < N_ROW; row++) begin : g_row
+      logic row_ce;
+      assign row_ce = i_en && (row_sel == ROW_W'(row));
+
+      for (genvar col = 0; col < N_COL; col++) begin : g_col
+        logic [MACRO_W-1:0] col_rdata;
+        logic [MACRO_W-1:0] col_wdata;
+
+        assign col_wdata = wdata_pad[col*MACRO_W+:MACRO_W];
+        assign row_rdata[row][col*MACRO_W+:MACRO_W] = col_rdata;
+
+        if (KIND == KIND_256X32) begin : g_m
+          fakeram7_256x32 u_macro (
+              .rd_out (col_rdata),
+              .addr_in(macro_addr),
+              .we_in  (i_we),
+              .wd_in  (col_wdata),
+              .clk    (i_clk),
+              .ce_in  (row_ce)
+          );
+        end else if (KIND == KIND_256X34) begin : g_m
+          fakeram7_256x34 u_macro (
+              .rd_out (col_rdata),
+              .addr_in(macro_addr),
+              .we_in  (i_we),
+              .wd_in  (col_wdata),
+              .clk    (i_clk),
+              .ce_in  (row_ce)
+          );
+        end else if (KIND == KIND_2048X39) begin : g_m
+          fakeram7_2048x39 u_macro (
+              .rd_out (col_rdata),
+              .addr_in(macro_addr),
+              .we_in  (i_we),
+              .wd_in  (col_wdata),
+              .clk    (i_clk),
+              .ce_in  (row_ce)
+          );
+        end else if (KIND == KIND_128X64) begin : g_m
+          fakeram7_128x64 u_macro (
+              .rd_out (col_rdata),
+              .addr_in(macro_addr),
+              .we_in  (i_we),
+              .wd_in  (col_wdata),
+              .clk    (i_clk),
+              .ce_in  (row_ce)
+          );
+        end else if (KIND == KIND_64X256) begin : g_m
+          fakeram7_64x256 u_macro (
+              .rd_out (col_rdata),
+              .addr_in(macro_addr),
+              .we_in  (i_we),
+              .wd_in  (col_wdata),
+              .clk    (i_clk),
+              .ce_in  (row_ce)
+          );
+        end else begin : g_m
+          fakeram7_256x256 u_macro (
+              .rd_out (col_rdata),
+              .addr_in(macro_addr),
+              .we_in  (i_we),
+              .wd_in  (col_wdata),
+              .clk    (i_clk),
+              .ce_in  (row_ce)
+          );
+        end
+      end
+    end
+
+    assign o_rdata = row_rdata[row_sel_r][WIDTH-1:0];
+
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  initial begin
+    assert (DEPTH >= 2 && WIDTH >= 1)
+    else $fatal(1, "tba_ram_sp: bad shape %0d x %0d", DEPTH, WIDTH);
+  end
+
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+  else $error("tba_ram_sp: address %0d beyond depth %0d", i_addr, DEPTH);
+`endif
+
+endmodule
