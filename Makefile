@@ -1,0 +1,64 @@
+# Touba-LPHY build and test targets. Tool commands come from tools/flow.mk.
+
+NPROC  ?= $(shell nproc 2>/dev/null || echo 2)
+PYTHON ?= python3
+BUILD  := build
+
+include tools/flow.mk
+
+RTL_LIST    := rtl/tba.f
+MODEL_LIST  := rtl/tba_models.f
+TOP         := tba_top
+VLT_WAIVERS := rtl/lint/verilator.vlt
+
+.PHONY: all lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
+        formal synth pnr mutants clean
+
+all: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVERS) -f $(MODEL_LIST) -f $(RTL_LIST)
+
+lint-slang:
+	slang --top $(TOP) -Weverything -Wno-unused-but-set-variable --error-limit 0 \
+	    -f $(MODEL_LIST) -f $(RTL_LIST)
+
+# ELABORATION BY SYNTHESIS
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(SYN_LINT) --top $(TOP) $(addprefix --ours ,$(shell cat $(MODEL_LIST))) -f $(RTL_LIST) \
+	    > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@tail -n 5 $(BUILD)/elab/elab.log
+
+# TESTS
+test: test-model test-sim test-verilator
+
+test-sim:
+	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
+	    --jobs $(NPROC) $(TESTS)
+
+test-verilator:
+	$(PYTHON) dv/run_tests.py --sim verilator --label verilator --jobs $(NPROC) $(TESTS)
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model
+
+# FORMAL
+formal:
+	@mkdir -p $(BUILD)/formal
+	@set -e; for f in formal/*.sby; do \
+	    echo "sby $$f"; sby -f -d $(BUILD)/formal/$$(basename $$f .sby) $$f > $(BUILD)/formal/$$(basename $$f .sby).log 2>&1 \
+	    || { tail -n 20 $(BUILD)/formal/$$(basename $$f .sby).log; exit 1; }; \
+	    grep -h "DONE (PASS" $(BUILD)/formal/$$(basename $$f .sby).log; \
+	done
+
+# SYNTHESIS (full size, storage report)
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYN) syn/synth.tcl $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,188 @@
+Touba-LPHY interface specification
+==================================
+
+Touba-LPHY reads frequency-domain OFDM symbols of two LTE carriers from DDR
+and sends four 122.88 Msps complex antenna streams to the DAC transport. All
+logic runs on one clock, ``i_clk`` at 491.52 MHz, with one synchronous
+active-low reset, ``i_rst_n``. A 30.72 Msps sample (Ts) lasts exactly 16
+cycles and a 122.88 Msps sample 4 cycles.
+
+Streams are numbered s = 2a + c for antenna a (0 to 3) and carrier c (0 or 1).
+Frames, symbols and cyclic prefixes follow 3GPP TS 36.211. This document gives
+every rule that is visible at the ports and registers. Where two requests can
+meet on one address or resource, it states the outcome or that the order is
+free.
+
+Ports
+-----
+
+=========================  ====  =====  ===================================================
+Port                       Dir   Width  Meaning
+=========================  ====  =====  ===================================================
+``i_clk``                  in    1      491.52 MHz clock
+``i_rst_n``                in    1      synchronous reset, active low, also ARESETn of both AXI interfaces
+``i_axil_*``, ``o_axil_*`` both         AXI4-Lite slave, 12-bit byte address, 32-bit data
+``o_axi_*``, ``i_axi_*``   both         AXI4 master, 40-bit address, 128-bit data, 2-bit ID
+``i_frame_pulse``          in    1      one-cycle strobe every 10 ms from the timing source
+``o_dac_valid``            out   1      all four DAC ports carry a sample in this cycle
+``o_dac_iq[a]``            out   32     antenna a sample, I in [15:0], Q in [31:16], s2.13
+``o_irq``                  out   1      level interrupt
+=========================  ====  =====  ===================================================
+
+The AXI4-Lite channels carry the usual signals (AW: valid, ready, addr, prot;
+W: valid, ready, data, strb; B: valid, ready, resp; AR: valid, ready, addr,
+prot; R: valid, ready, data, resp). The AXI4 master has AR (valid, ready,
+addr, len, size, burst, id, cache, prot), R (valid, ready, data, resp, last,
+id), AW (as AR), W (valid, ready, data, strb, last) and B (valid, ready, resp,
+id). No lock, QoS, region or user signals are used.
+
+Sample formats
+--------------
+
+Every complex sample at a port or in DDR is a 32-bit word with I in [15:0] and
+Q in [31:16], each a signed 16-bit s2.13 value (8192 = 1.0). Window
+coefficients and gains are unsigned u1.15 (32768 = 1.0). CFR pulse taps are
+complex s1.14 (16384 = 1.0).
+
+Time reference
+--------------
+
+The DAC port is the reference for every timing figure. Counting cycles from
+the cycle ``p`` in which a locking ``i_frame_pulse`` is high:
+
+- The first frame transmitted after the lock starts at the DAC port in cycle
+  ``p + 4,915,200 - ADVANCE``. Its SFN is ``SFN_INIT``.
+- Sample m (122.88 Msps, counted from that frame start) of antenna a leaves
+  in cycle ``p + 4,915,200 - ADVANCE + 4 (m + d_a)``, where d_a is the
+  antenna's delay register in samples. Frame f later starts 4,915,200 f cycles
+  later.
+- A symbol that starts t Ts after its frame start therefore has its first
+  sample (the first sample of its cyclic prefix) at the DAC port of antenna a
+  in cycle ``p + 4,915,200 (f + 1) - ADVANCE + 16 t + 4 d_a`` for frame f
+  after the lock frame (f = 0 is the first one transmitted). The Ts offsets
+  t of the symbols follow TS 36.211: a subframe is 30,720 Ts; a normal-CP
+  subframe has 14 symbols with CP 160 Ts for symbols 0 and 7 and 144 Ts for
+  the others; an extended-CP subframe has 12 symbols with CP 512 Ts; a symbol
+  is its CP plus 2048 Ts.
+- ``o_dac_valid`` is high in the cycles ``p + 4,915,200 - ADVANCE + 4 k``
+  (integer k, also negative back to shortly after the lock) while the block is
+  locked and the pipeline is running. All four ports are valid together.
+  Samples outside every transmitted symbol are exactly zero.
+
+ADVANCE ranges from 0 to ADVANCE_MAX = 4,915,200 - LOOKAHEAD - L_OUT, so the
+first frame may start as early as about 66,500 cycles after the lock. Inside
+the block, output time runs L_OUT cycles ahead of DAC time and record time
+LOOKAHEAD = 65,536 cycles ahead of output time.
+
+============  =========  ====================================================
+Constant      Cycles     Meaning
+============  =========  ====================================================
+LOOKAHEAD     65,536     record time minus output time
+L_OUT         see below  output time to DAC time, fixed design constant
+GRID_LEAD     21,504     grid deadline before the symbol's output start T
+START_LEAD    4,384      last IFFT start before T
+DESC_LEAD     register   descriptor deadline before the grid deadline
+============  =========  ====================================================
+
+The value of L_OUT is given in the architecture notes. It is not needed to
+predict DAC samples, because every DAC time above is stated from the pulse.
+
+.. include:: interface/timing.rst
+
+Registers
+---------
+
+.. include:: interface/registers.rst
+
+Descriptor rings and DDR formats
+--------------------------------
+
+.. include:: interface/dma.rst
+
+Grid store and bin mapping
+--------------------------
+
+.. include:: interface/grid.rst
+
+IFFT
+----
+
+.. include:: interface/fft.rst
+
+Job scheduling
+--------------
+
+.. include:: interface/sched.rst
+
+Cyclic prefix, windowing and gating
+-----------------------------------
+
+.. include:: interface/cpw.rst
+
+Interpolation
+-------------
+
+.. include:: interface/duc.rst
+
+Mixer, gain, carrier sum and antenna delay
+------------------------------------------
+
+.. include:: interface/mix.rst
+
+Peak cancellation
+-----------------
+
+.. include:: interface/cfr.rst
+
+DAC ports and meters
+--------------------
+
+.. include:: interface/dac.rst
+
+Errors
+------
+
+No error ever sends stale data. Every error case ends in exact zeros for the
+samples concerned and a counter increment.
+
+==========================================  ==================================================  =====================
+Case                                        Result                                              Counter
+==========================================  ==================================================  =====================
+no matching descriptor visible at the       zero symbol on all four antennas of the carrier     missing descriptor
+descriptor deadline
+descriptor made visible after its deadline  discarded with status late, symbol already zero     late descriptor
+descriptor invalid                          status invalid, zero symbol on the carrier          invalid descriptor
+grid incomplete at the grid deadline        zero symbol on that antenna, later beats dropped    grid late
+AXI read error on grid data                 zero symbol on that antenna                         bus error
+AXI read error on a descriptor              zero symbol on the carrier                          bus error
+AXI write error on a status write           none                                                bus error
+job not started at its start deadline       zero symbol on that stream                          late symbol
+symbol not handed to the CP unit in time    zero symbol on that stream                          late symbol
+saturation in a stage                       the value saturates                                 that stage's counter
+==========================================  ==================================================  =====================
+
+A zero symbol is transmitted: its gate is open, its samples are exact zeros,
+and it overlaps with its neighbours through the window like any symbol.
+
+Reset, relock and abort
+-----------------------
+
+``i_rst_n`` resets the whole block and is also ARESETn of the AXI4-Lite slave
+and the AXI4 master. The interconnect and the DDR slave are reset with the
+block, so no response from before a reset can arrive after it. While
+``i_rst_n`` is low no port accepts or issues a transfer: every ready and valid
+output is low. After reset the registers hold their reset values, the timer is
+unlocked, ``o_dac_valid`` is low, and the first ``i_frame_pulse`` locks it. An
+access in the first cycle after reset is served normally.
+
+A relock command stops new symbols at once, drops every pending symbol, lets
+reads in flight finish with their data dropped, frees every page and slot, and
+stops the DAC port (``o_dac_valid`` low for at least four cycles). The block
+then locks at the next frame pulse exactly as after reset. The valid cadence
+restarts in the phase of the new pulse.
+
+A ring abort stops new reads for that carrier, lets its reads in flight
+finish with their data dropped, turns the carrier's pending symbols into zero
+symbols without error counts, and writes status aborted to the descriptors it
+had fetched. The ring then stays idle until software enables it again. The
+other carrier is not affected.

@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+"""Runs every testbench of the project in one simulator and summarizes the results."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+PASS_LINE = re.compile(r"^\s*RESULT: PASS\b", re.MULTILINE)
+
+
+def discover(filters):
+    runs = []
+    for flist in sorted(ROOT.glob("dv/**/tb_*.f")):
+        top = flist.stem
+        tests_file = flist.with_suffix(".tests")
+        entries = []
+        if tests_file.exists():
+            for line in tests_file.read_text().splitlines():
+                line = line.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                words = line.split()
+                if len(words) < 2:
+                    raise SystemExit(f"{tests_file}: line needs a name and a seed: {line}")
+                name, seed, rest = words[0], words[1], words[2:]
+                post = [w[len("@post="):] for w in rest if w.startswith("@post=")]
+                plusargs = [w for w in rest if not w.startswith("@")]
+                entries.append((name, int(seed), plusargs, post[0] if post else None))
+        else:
+            entries.append((top, 1, [], None))
+        for name, seed, plusargs, post in entries:
+            if filters and not any(f in name or f in top for f in filters):
+                continue
+            runs.append({"flist": flist, "top": top, "name": name, "seed": seed,
+                         "plusargs": plusargs, "post": post})
+    return runs
+
+
+def read_known(path):
+    known = {}
+    if path and path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def flist_words(flist):
+    words = []
+    for line in flist.read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line:
+            words.extend(shlex.split(line))
+    return words
+
+
+def run_cmd(cmd, log, timeout, cwd):
+    start = time.time()
+    with open(log, "a") as out:
+        out.write("$ " + " ".join(cmd) + "\n")
+        out.flush()
+        try:
+            proc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
+                                  timeout=timeout)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
+            code = -1
+    return code, time.time() - start
+
+
+def verilator_build(flist, top, outdir, extra, log, timeout):
+    """Compile one testbench once; returns the path of the binary or None."""
+    mdir = outdir / "vl" / top
+    mdir.mkdir(parents=True, exist_ok=True)
+    binary = mdir / "sim"
+    stamp = mdir / "built.stamp"
+    sources = [ROOT / w for w in flist_words(flist) if not w.startswith(("-", "+"))]
+    newest = max((p.stat().st_mtime for p in sources if p.exists()), default=0)
+    if binary.exists() and stamp.exists() and stamp.stat().st_mtime >= newest:
+        return binary
+    cmd = (["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
+            "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O1",
+            "--top-module", top, "-Mdir", str(mdir), "-o", "sim", "-f", str(flist)]
+           + extra)
+    code, _ = run_cmd(cmd, log, timeout, ROOT)
+    if code != 0:
+        return None
+    stamp.touch()
+    return binary
+
+
+def execute(run, args, outdir, builds):
+    name = run["name"]
+    rundir = outdir / name
+    rundir.mkdir(parents=True, exist_ok=True)
+    log = rundir / f"{args.sim}.log"
+    log.write_text("")
+    plusargs = list(run["plusargs"]) + [f"+capture_dir={rundir}"]
+    if args.sim == "verilator":
+        binary = builds.get(run["top"])
+        if binary is None:
+            return name, "FAIL", "build failed", 0.0
+        cmd = [str(binary), f"+verilator+seed+{run['seed']}", "+verilator+rand+reset+2"] + plusargs
+    else:
+        template = args.sim_cmd
+        filled = template.format(flist=str(run["flist"].relative_to(ROOT)), top=run["top"],
+                                 seed=run["seed"], plusargs="{plusargs}")
+        cmd = shlex.split(filled)
+        index = cmd.index("{plusargs}")
+        cmd = cmd[:index] + plusargs + cmd[index + 1:]
+    code, seconds = run_cmd(cmd, log, args.timeout, ROOT)
+    text = log.read_text(errors="replace")
+    if code != 0:
+        return name, "FAIL", f"exit {code}", seconds
+    if not PASS_LINE.search(text):
+        return name, "FAIL", "no RESULT: PASS line", seconds
+    if run["post"]:
+        post_log = rundir / f"{args.sim}_post.log"
+        post_log.write_text("")
+        pcode, pseconds = run_cmd([sys.executable, str(ROOT / run["post"]), str(rundir)],
+                                  post_log, args.timeout, ROOT)
+        seconds += pseconds
+        ptext = post_log.read_text(errors="replace")
+        if pcode != 0 or not PASS_LINE.search(ptext):
+            return name, "FAIL", f"check {run['post']} failed", seconds
+    return name, "PASS", "", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", default="template", choices=["template", "verilator"])
+    parser.add_argument("--sim-cmd", default=os.environ.get("SIM_CMD", ""))
+    parser.add_argument("--label", default="sim")
+    parser.add_argument("--out", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--verilator-flags", default="")
+    parser.add_argument("filters", nargs="*")
+    args = parser.parse_args()
+
+    if args.sim == "template" and not args.sim_cmd:
+        raise SystemExit("no simulator command given")
+    outdir = ROOT / args.out / args.label
+    outdir.mkdir(parents=True, exist_ok=True)
+    runs = discover(args.filters)
+    if not runs:
+        print("no test found")
+        return 1
+    known = read_known(ROOT / args.known)
+
+    builds = {}
+    if args.sim == "verilator":
+        tops = sorted({(r["top"], r["flist"]) for r in runs})
+        extra = shlex.split(args.verilator_flags)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = {}
+            for top, flist in tops:
+                blog = outdir / f"build_{top}.log"
+                blog.write_text("")
+                futures[pool.submit(verilator_build, flist, top, outdir, extra, blog,
+                                    args.timeout)] = top
+            for future in concurrent.futures.as_completed(futures):
+                builds[futures[future]] = future.result()
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(execute, run, args, outdir, builds) for run in runs]
+        for future in concurrent.futures.as_completed(futures):
+            name, status, why, seconds = future.result()
+            if status == "FAIL" and name in known:
+                status = "XFAIL"
+                why = f"known issue: {known[name]}"
+            elif status == "PASS" and name in known:
+                status = "XPASS"
+            results.append((name, status, why, seconds))
+            print(f"{status:5s} {args.label:9s} {name:40s} {seconds:7.1f} s  {why}", flush=True)
+
+    passed = sum(1 for r in results if r[1] in ("PASS", "XPASS"))
+    failed = sum(1 for r in results if r[1] == "FAIL")
+    xfail = sum(1 for r in results if r[1] == "XFAIL")
+    if xfail:
+        print(f"{args.label}: {xfail} known failures, listed in doc/known_issues.rst")
+    print(f"{args.label}: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

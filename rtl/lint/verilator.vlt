@@ -1,0 +1,7 @@
+`verilator_config
+
+// Package constants and register offsets serve several units and the C header
+lint_off -rule UNUSEDPARAM -file "*rtl/tba_pkg.sv"
+
+// Macro simulation models keep the macro's own port names
+lint_off -rule DECLFILENAME -file "*rtl/models/*"

@@ -1,0 +1,6 @@
+rtl/models/fakeram7_256x32.sv
+rtl/models/fakeram7_256x34.sv
+rtl/models/fakeram7_2048x39.sv
+rtl/models/fakeram7_128x64.sv
+rtl/models/fakeram7_256x256.sv
+rtl/models/fakeram7_64x256.sv
