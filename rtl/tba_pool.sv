@@ -19,6 +19,7 @@ module tba_pool
 
   localparam int unsigned GROUP = 8;
   localparam int unsigned N_GROUP = (N_PAGE + GROUP - 1) / GROUP;
+  localparam int unsigned GROUP_SEL_W = $clog2(N_GROUP);
 
   // REQUEST REGISTERS
   logic                wr_en_r;
@@ -77,8 +78,8 @@ module tba_pool
   // READ MUX, split over two stages
   logic                          rd_valid_macro_r;
   logic [PAGE_W-1:0]             rd_page_macro_r;
-  logic [N_GROUP-1:0][31:0]      group_data_r;
-  logic [$clog2(N_GROUP)-1:0]    group_sel_r;
+  logic [(1<<GROUP_SEL_W)-1:0][31:0] group_data_r;
+  logic [GROUP_SEL_W-1:0]        group_sel_r;
   logic                          group_valid_r;
   cplx16_t                       rd_data_r;
   logic                          rd_valid_r;
@@ -98,6 +99,7 @@ module tba_pool
   always_ff @(posedge i_clk) begin
     rd_page_macro_r <= rd_page_r;
     group_sel_r     <= rd_page_macro_r[PAGE_W-1:3];
+    group_data_r <= '0;
     for (int group = 0; group < N_GROUP; group++) begin
       group_data_r[group] <= page_rdata[group*GROUP+32'(rd_page_macro_r[2:0])];
     end

@@ -11,8 +11,6 @@ module tba_ram_sp #(
     output logic [WIDTH-1:0]         o_rdata
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
-
   // MACRO CHOICE
   localparam int unsigned KIND_FLOPS = 0;
   localparam int unsigned KIND_256X32 = 1;
@@ -45,6 +43,7 @@ module tba_ram_sp #(
   localparam int unsigned N_ROW = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam int unsigned ROW_W = (N_ROW > 1) ? $clog2(N_ROW) : 1;
   localparam int unsigned PAD_W = N_COL * MACRO_W;
+  localparam int unsigned PAD_ROWS_W = (1 << ROW_W) * PAD_W;
 
   if (KIND == KIND_FLOPS) begin : g_flops
 
@@ -68,7 +67,6 @@ module tba_ram_sp #(
     logic [N_ROW-1:0][PAD_W-1:0] row_rdata;
     logic [PAD_W-1:0]            wdata_pad;
     logic [ROW_W-1:0]            row_sel;
-    logic [ROW_W-1:0]            row_sel_r;
     logic [MACRO_AW-1:0]         macro_addr;
 
     assign wdata_pad = PAD_W'(i_wdata);
@@ -78,13 +76,6 @@ module tba_ram_sp #(
       assign row_sel = ROW_W'(i_addr >> MACRO_AW);
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    // Row select follows the read data by one cycle
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        row_sel_r <= row_sel;
-      end
     end
 
     for (genvar row = 0; row < N_ROW; row++) begin : g_row
@@ -156,7 +147,22 @@ module tba_ram_sp #(
       end
     end
 
-    assign o_rdata = row_rdata[row_sel_r][WIDTH-1:0];
+    if (N_ROW > 1) begin : g_row_mux
+      logic [(1<<ROW_W)-1:0][PAD_W-1:0] row_rdata_pad;
+      logic [ROW_W-1:0]                 row_sel_r;
+
+      // Row select follows the read data by one cycle
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          row_sel_r <= row_sel;
+        end
+      end
+
+      assign row_rdata_pad = PAD_ROWS_W'(row_rdata);
+      assign o_rdata = row_rdata_pad[row_sel_r][WIDTH-1:0];
+    end else begin : g_row_direct
+      assign o_rdata = row_rdata[0][WIDTH-1:0];
+    end
 
   end
 

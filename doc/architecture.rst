@@ -1,0 +1,54 @@
+Touba-LPHY architecture
+=======================
+
+The block turns frequency-domain OFDM symbols in DDR into four 122.88 Msps
+antenna streams. Two LTE carriers share four antennas, which gives eight
+carrier-antenna streams, and all eight pass through one 2048-point IFFT. One
+clock of 491.52 MHz runs everything, so every sample strobe is a cycle count
+and there is no clock crossing.
+
+.. code-block:: text
+
+   AXI4-Lite --> tba_regs ---- frame bank, commands, counters ---- tba_timer <-- i_frame_pulse
+                                                                      | symbol records
+   AXI4 <==> tba_dma ==> tba_grid ==> tba_fft ==> page pool ==> tba_cpw --> tba_duc --> tba_mix --> tba_cfr --> tba_dac --> DAC ports
+                ^           ^            ^           ^             ^
+                +-----------+----------- tba_sched --+-------------+
+
+Unit interfaces
+---------------
+
+Every unit's ports are fixed in ``tba_top`` and every record, job and beat
+type in ``tba_pkg``. The front end hands work along as records and jobs with
+valid and ready. The back end from ``tba_cpw`` to the DAC port runs at a fixed
+rate without flow control, and each unit there has a fixed latency constant in
+the package.
+
+=================  ====================  ==================================================
+From               To                    What
+=================  ====================  ==================================================
+tba_timer          tba_sched             ``sym_rec_t`` per carrier and symbol, at record time T
+tba_sched          tba_dma               ``dma_sym_t`` per transmitted symbol
+tba_dma            tba_sched             ``desc_res_t``, grid done and grid error per job
+tba_sched          tba_dma               ``job_zero_t`` when a job turns zero
+tba_dma            tba_grid              ``grid_beat_t`` per 128-bit beat, back-pressure to RREADY
+tba_sched          tba_grid              ``ifft_job_t`` to start an IFFT job
+tba_grid           tba_fft               2048 bins per job, one per cycle, job fields with bin 0
+tba_fft            page pool             one write per cycle in bit-reversed order
+tba_fft            tba_sched             job done
+tba_sched          tba_cpw               ``play_t`` per symbol, zero symbols included
+tba_cpw            tba_sched             page free, one per cycle
+tba_cpw            tba_duc               ``bb_beat_t``, stream s at output-time phase 2s of 16
+tba_duc            tba_mix               ``duc_beat_t``, one antenna and both carriers per cycle
+tba_mix            tba_cfr, tba_dac      ``ant_beat_t``, antennas in turn
+=================  ====================  ==================================================
+
+Memories
+--------
+
+Every RAM sits behind ``tba_ram_sp`` (one port) or ``tba_ram_2p`` (one write
+and one read port, flops only). An array over 4,096 bits maps to the ASAP7
+fakeram macros, and a smaller one stays in flops. ``tba_delay_line`` gives a
+fixed delay on a one-port macro by storing sample pairs and alternating one
+read and one write access. The page pool holds 88 pages of 256 x 32 bits, one
+macro each, so an IFFT write and a CP read never meet in one macro.

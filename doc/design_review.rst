@@ -1,0 +1,154 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it. A second reading of the plan
+against the requirements added the rows S1 to S4. Each row gives the failing
+case, its severity, the fix now in the design, and the test or run that
+covers it. A row whose covering test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 32 15
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Block reset with eight grid bursts in flight. The DDR slave keeps the
+       old beats, and after the restart they arrive on the single grid ID as
+       new descriptor and grid data, so framing is lost and stale data is
+       sent.
+     - high
+     - ``i_rst_n`` is ARESETn of both AXI interfaces. The interconnect and the
+       DDR slave are reset with the block, and the testbench's DDR model drops
+       its queue on reset.
+     - top-level test ``reset_mid_traffic``
+   * - R2
+     - Special subframe 0 with W = 0 and CFR on. Half-band ringing and a CFR
+       pulse tail reach the guard period, and filter pre-ringing appears
+       before the first symbol after a gap.
+     - high
+     - A gate bit per carrier travels with the samples. The mixer zeroes each
+       carrier outside its gate before the sum, and the DAC unit forces exact
+       zeros while no gate is open. TDD pattern and DwPTS are shared by both
+       carriers.
+     - top-level test ``dwpts_ramp``
+   * - R3
+     - Both carriers at full load with early descriptors. The pool lets only
+       three jobs of the next symbol start by T, so jobs with complete grids
+       were still waiting at the grid deadline and became zero jobs.
+     - high
+     - The grid deadline tests grid completeness only. A complete job keeps
+       its place while it waits for pages. A start deadline,
+       T - START_LEAD, zeroes a job that can no longer finish and counts a
+       late symbol.
+     - scheduler unit test ``early_full_load``, progress proof
+   * - R4
+     - A grid is late with two bursts in flight. The job turns zero but its
+       slot only freed on the IFFT read, so every later fetch of the stream
+       waited forever.
+     - high
+     - A slot also frees when its job turns zero, once every beat still in
+       flight for it has returned and been dropped. A flush frees all slots
+       after the DMA drains.
+     - DMA and scheduler unit tests ``grid_late_in_flight``
+   * - R5
+     - Frame f uses W = 32 and table A, frame f + 1 W = 64 and table B. The
+       commit in record time made the last symbols of frame f use table B,
+       IFFT jobs after the commit used new stage shifts, and a suffix buffer
+       of only W samples brought back samples of an old frame when W grew.
+     - medium
+     - Records carry the stage shifts and window length. The CP unit
+       switches its window table at its own frame marker. The suffix buffer
+       always takes all 64 samples, and zeros for zero or untransmitted
+       symbols.
+     - CP unit test ``window_change``
+   * - R6
+     - An antenna delay change from 0 to 8 at a frame marker sends the last
+       eight samples of the old frame twice, and 8 to 0 skips eight.
+     - medium
+     - A growing delay sends zeros for the gap and a shrinking one drops the
+       skipped samples.
+     - mixer unit test ``delay_change``
+   * - R7
+     - A record issued at record time T - LOOKAHEAD would be issued at output
+       time T - 131,072, so the first symbols of a new frame were issued
+       before the commit with the old RB count and CP.
+     - medium
+     - A symbol's record is issued when record time reaches its output start
+       T. The commit happens before the first record of the new frame.
+     - timer unit test ``commit_cutoff``
+   * - R8
+     - The 20-frame timing target is 98 million cycles, over half an hour of
+       simulation, and a test that waits a frame before its first sample
+       wastes 4.9 million cycles.
+     - high
+     - ADVANCE may start the first frame about 70,000 cycles after the lock.
+       CI runs tests of about a million cycles. The 20-frame run is its own
+       make target, run before release.
+     - 20-frame target not written yet, listed in the known issues
+   * - R9
+     - The pool was sized from aligned carriers (80 pages) plus margin, but
+       carriers offset by 5,100 to 11,300 cycles with grids at their
+       deadlines need exactly 88.
+     - medium
+     - The real worst case is stated. The margin lies in the start deadline,
+       because a job waiting for pages still starts far before
+       T - START_LEAD.
+     - scheduler unit test ``offset_deadline_grids`` (reports the high-water
+       mark)
+   * - R10
+     - With one read ID a descriptor read queues behind up to 448 grid beats,
+       so a short DESC_LEAD gives grid-late symbols when both carriers'
+       deadlines meet.
+     - medium
+     - Descriptor reads use their own ID and a reserved read slot. The
+       specification derives the smallest DESC_LEAD.
+     - DMA unit test ``full_load_min_lead``
+   * - R11
+     - Strict deadline order for grid fetches made carrier 0's fetches wait
+       for carrier 1's late descriptor.
+     - medium
+     - Grid fetches go in deadline order among the jobs whose descriptor is
+       in and whose slot is free.
+     - scheduler and DMA unit tests ``one_carrier_late``
+   * - S1
+     - A resource element of 32767 rounds to a mantissa of 256 at exponent 7,
+       so the old rule picked exponent 8 and decoded 32768, which wraps to
+       -32768 in s2.13. Inputs 32704 to 32767 entered the IFFT as -4.0.
+     - high
+     - The exponent is limited to 7 and the rounded mantissa saturates to
+       [-256, 255], so 32767 decodes to 32640.
+     - grid unit test ``full_scale`` (32703, 32704, 32767, -32768)
+   * - S2
+     - Nothing said when software may reuse a descriptor or its grid buffers.
+       If the head moves at prefetch, a refilled grid buffer is fetched with
+       new data. If it moves before the status write lands, the old status
+       overwrites a new descriptor in the same entry.
+     - high
+     - The head passes a descriptor only after all its grid reads have ended
+       and its status write response has arrived. Software reuses an entry
+       and its buffers only after the head has passed it.
+     - DMA unit test ``reuse_small_ring``
+   * - S3
+     - One DwPTS register cannot serve normal and extended CP. Special
+       subframe configuration 0 has DwPTS 6592 Ts with normal CP and 7680 Ts
+       with extended CP, so one carrier was cut inside a symbol or the other
+       sent past its DwPTS.
+     - medium
+     - Two shadowed DwPTS registers, one per CP type. The timer picks one per
+       record from the carrier's CP type in that subframe.
+     - timer unit test ``dwpts_mixed_cp``
+   * - S4
+     - A relock to a pulse shifted by one cycle conflicts with a DAC valid
+       cadence that never stops. Either every later symbol misses its cycle
+       or the transport sees a short interval with samples of the old phase
+       in flight.
+     - medium
+     - A relock flushes and drains the pipeline, holds DAC valid low for at
+       least four cycles, and restarts every slot counter in the phase of
+       the new pulse.
+     - top-level test ``relock_shift``

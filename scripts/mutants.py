@@ -1,0 +1,225 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into the mutant table and runs each against its test."""
+
+import argparse
+import csv
+import hashlib
+import os
+import pathlib
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import concurrent.futures
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on a drawn line.
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("<=", "<"),
+    (">=", ">"),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (">>>", ">>"),
+    ("<<", ">>"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+]
+
+CONTROL_UNITS = {"regs", "timer", "dma", "sched"}
+CONTROL_WORDS = re.compile(r"valid|ready|state|count|busy|free|start|done|flush|lock|"
+                           r"deadline|head|tail|ptr|phase|slot|seq|gate|sof|req|pending")
+SKIP = re.compile(r"^\s*(//|assert|a_\w+\s*:|`|import|localparam|parameter|module|input|"
+                  r"output|logic|typedef|else \$|\$error|\$fatal|cover)")
+
+
+def unit_of(path):
+    match = re.match(r"tba_([a-z]+)", path.name)
+    return match.group(1) if match else None
+
+
+def candidates():
+    """Lines of unit RTL that one of the operators can change."""
+    lines = []
+    for path in sorted((ROOT / "rtl").glob("tba_*.sv")):
+        unit = unit_of(path)
+        if unit in (None, "pkg", "top", "ram", "delay", "pool"):
+            continue
+        in_assert = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if "ifndef SYNTHESIS" in text:
+                in_assert = True
+            if in_assert:
+                if "endif" in text:
+                    in_assert = False
+                continue
+            if SKIP.match(text) or not text.strip():
+                continue
+            for old, new in OPERATORS:
+                if old in text:
+                    kind = "control" if (unit in CONTROL_UNITS or CONTROL_WORDS.search(text)) \
+                        else "data"
+                    lines.append((str(path.relative_to(ROOT)), number, unit, kind, old, new,
+                                  text))
+                    break
+    return lines
+
+
+def draw(count, seed, tests_by_unit):
+    """Draw with shuf from a fixed random source, half control and half data lines."""
+    pool = candidates()
+    source = ROOT / "build" / "mutants" / "random_source.bin"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    block = hashlib.sha256(str(seed).encode()).digest()
+    with open(source, "wb") as handle:
+        for _ in range(4096):
+            handle.write(block)
+            block = hashlib.sha256(block).digest()
+    rows = []
+    for kind, want in (("control", count // 2), ("data", count - count // 2)):
+        subset = [c for c in pool if c[3] == kind]
+        keys = "\n".join(f"{c[0]}:{c[1]}" for c in subset) + "\n"
+        out = subprocess.run(["shuf", f"--random-source={source}", "-n", str(want)],
+                             input=keys, capture_output=True, text=True, check=True).stdout
+        chosen = set(out.split())
+        for c in subset:
+            if f"{c[0]}:{c[1]}" in chosen:
+                rows.append(c)
+    table = []
+    for index, (path, number, unit, kind, old, new, _text) in enumerate(rows, start=1):
+        table.append({"id": f"M{index:02d}", "unit": unit, "kind": kind, "file": path,
+                      "line": number, "old": old, "new": new,
+                      "test": tests_by_unit.get(unit, "")})
+    return table
+
+
+def read_table():
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def apply(row, workdir):
+    shutil.copytree(ROOT / "rtl", workdir / "rtl")
+    shutil.copytree(ROOT / "dv", workdir / "dv")
+    target = workdir / row["file"]
+    text = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(text) or row["old"] not in text[number]:
+        return False
+    text[number] = text[number].replace(row["old"], row["new"], 1)
+    target.write_text("".join(text))
+    return True
+
+
+def run_one(row, sim_cmd, outdir):
+    workdir = outdir / row["id"]
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    workdir.mkdir(parents=True)
+    if not apply(row, workdir):
+        return row["id"], "GONE", "line no longer holds the text"
+    flist_name, _, run_name = row["test"].partition(":")
+    flist = pathlib.Path(flist_name)
+    top = flist.stem
+    seed, plusargs = "1", []
+    tests_file = workdir / flist.with_suffix(".tests")
+    if tests_file.exists():
+        for line in tests_file.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if words and (not run_name or words[0] == run_name):
+                seed = words[1]
+                plusargs = [w for w in words[2:] if not w.startswith("@")]
+                break
+    filled = sim_cmd.format(flist=str(flist), top=top, seed=seed, plusargs="{plusargs}")
+    cmd = shlex.split(filled)
+    index = cmd.index("{plusargs}")
+    cmd = cmd[:index] + plusargs + cmd[index + 1:]
+    log = workdir / "run.log"
+    with open(log, "w") as out:
+        try:
+            proc = subprocess.run(cmd, cwd=workdir, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=900)
+            code = proc.returncode
+        except subprocess.TimeoutExpired:
+            return row["id"], "TIMEOUT", "wall-clock limit, not a kill"
+    text = log.read_text(errors="replace")
+    if re.search(r"^\s*RESULT: PASS\b", text, re.MULTILINE) and code == 0:
+        return row["id"], "SURVIVED", ""
+    if re.search(r"syntax error|elaboration|cannot find|unknown module", text, re.IGNORECASE) \
+            and "RESULT:" not in text and "watchdog" not in text.lower():
+        return row["id"], "NOBUILD", "did not build"
+    return row["id"], "KILLED", f"exit {code}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--count", type=int, default=30)
+    draw_cmd.add_argument("--test", action="append", default=[],
+                          help="unit=dv/unit/x/tb_y.f[:run]")
+    run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--sim-cmd", required=True)
+    run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_cmd.add_argument("--waived", default="dv/mutants/waived.txt")
+    run_cmd.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    if args.command == "draw":
+        if TABLE.exists():
+            raise SystemExit("the table exists; later draws only add rows by hand-run appends")
+        tests = dict(t.split("=", 1) for t in args.test)
+        table = draw(args.count, 7411, tests)
+        TABLE.parent.mkdir(parents=True, exist_ok=True)
+        with open(TABLE, "w", newline="") as handle:
+            writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+            writer.writeheader()
+            writer.writerows(table)
+        print(f"{len(table)} mutants drawn into {TABLE.relative_to(ROOT)}")
+        return 0
+
+    rows = [r for r in read_table() if not args.ids or r["id"] in args.ids]
+    waived = {}
+    waived_path = ROOT / args.waived
+    if waived_path.exists():
+        for line in waived_path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, _, reason = line.partition(" ")
+                waived[key] = reason
+    outdir = ROOT / "build" / "mutants"
+    outdir.mkdir(parents=True, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, args.sim_cmd, outdir) for row in rows
+                   if row["test"]]
+        for future in concurrent.futures.as_completed(futures):
+            ident, status, why = future.result()
+            if status == "SURVIVED" and ident in waived:
+                status = "WAIVED"
+                why = waived[ident]
+            results.append((ident, status, why))
+            print(f"{ident} {status:8s} {why}", flush=True)
+    untested = [r["id"] for r in rows if not r["test"]]
+    for ident in untested:
+        print(f"{ident} NOTEST   no test named yet")
+    killed = sum(1 for r in results if r[1] in ("KILLED", "WAIVED"))
+    failed = sum(1 for r in results if r[1] in ("SURVIVED", "TIMEOUT", "NOBUILD", "GONE"))
+    failed += len(untested)
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
