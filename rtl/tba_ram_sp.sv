@@ -20,24 +20,53 @@ module tba_ram_sp #(
   localparam int unsigned KIND_256X256 = 5;
   localparam int unsigned KIND_64X256 = 6;
 
+  function automatic int unsigned macro_width(int unsigned kind);
+    case (kind)
+      KIND_256X32:  return 32;
+      KIND_256X34:  return 34;
+      KIND_2048X39: return 39;
+      KIND_128X64:  return 64;
+      default:      return 256;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_depth(int unsigned kind);
+    case (kind)
+      KIND_2048X39: return 2048;
+      KIND_128X64:  return 128;
+      KIND_64X256:  return 64;
+      default:      return 256;
+    endcase
+  endfunction
+
+  // The macro shape with the least capacity wins, then the one with fewer macros
   function automatic int unsigned pick_kind();
+    int unsigned best_kind;
+    longint unsigned best_bits;
+    int unsigned best_count;
     if (DEPTH * WIDTH <= 4096) return KIND_FLOPS;
-    if (WIDTH <= 32) return KIND_256X32;
-    if (WIDTH <= 34) return KIND_256X34;
-    if (WIDTH <= 39 && DEPTH >= 1024) return KIND_2048X39;
-    if (WIDTH <= 64) return KIND_128X64;
-    if (DEPTH <= 64) return KIND_64X256;
-    return KIND_256X256;
+    best_kind = KIND_256X256;
+    best_bits = '1;
+    best_count = '1;
+    for (int unsigned kind = KIND_256X32; kind <= KIND_64X256; kind++) begin
+      int unsigned cols;
+      int unsigned rows;
+      longint unsigned bits;
+      cols = (WIDTH + macro_width(kind) - 1) / macro_width(kind);
+      rows = (DEPTH + macro_depth(kind) - 1) / macro_depth(kind);
+      bits = longint'(cols) * rows * macro_width(kind) * macro_depth(kind);
+      if (bits < best_bits || (bits == best_bits && cols * rows < best_count)) begin
+        best_kind = kind;
+        best_bits = bits;
+        best_count = cols * rows;
+      end
+    end
+    return best_kind;
   endfunction
 
   localparam int unsigned KIND = pick_kind();
-  localparam int unsigned MACRO_W = (KIND == KIND_256X32) ? 32 :
-                                    (KIND == KIND_256X34) ? 34 :
-                                    (KIND == KIND_2048X39) ? 39 :
-                                    (KIND == KIND_128X64) ? 64 : 256;
-  localparam int unsigned MACRO_D = (KIND == KIND_2048X39) ? 2048 :
-                                    (KIND == KIND_128X64) ? 128 :
-                                    (KIND == KIND_64X256) ? 64 : 256;
+  localparam int unsigned MACRO_W = macro_width(KIND);
+  localparam int unsigned MACRO_D = macro_depth(KIND);
   localparam int unsigned MACRO_AW = $clog2(MACRO_D);
   localparam int unsigned N_COL = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam int unsigned N_ROW = (DEPTH + MACRO_D - 1) / MACRO_D;
