@@ -56,9 +56,26 @@ formal:
 	done
 
 # SYNTHESIS (full size, storage report)
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_MACROS := fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_128x64 \
+                fakeram7_256x256 fakeram7_64x256
+SYN_LIBS := $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+              asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+              asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib) \
+            $(foreach m,$(ASAP7_MACROS),$(ASAP7_LIB)/$(m).lib)
+SYN_SDC  := syn/tba.sdc
+SYN_TOP  := $(TOP)
+SYN_LIST := $(RTL_LIST)
+SYN_OUT  := $(BUILD)/synth
+
 synth:
-	@mkdir -p $(BUILD)/synth
-	$(SYN) syn/synth.tcl $(BUILD)/synth
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_OUT)
+	$(SYN_RUN) > $(SYN_OUT)/synth.log 2>&1 || { tail -n 30 $(SYN_OUT)/synth.log; exit 1; }
+	@$(SYN_SUMMARY)
+	verilator --json-only --top-module $(TOP) -Mdir $(SYN_OUT)/tree -f $(MODEL_LIST) -f $(RTL_LIST)
+	$(PYTHON) scripts/storage_report.py --tree $(SYN_OUT)/tree/V$(TOP).tree.json \
+	    --cells $(SYN_OUT)/cells.txt --top $(TOP) --limit 1100000 | tee $(SYN_OUT)/storage.txt
 
 clean:
 	rm -rf $(BUILD)
