@@ -38,7 +38,7 @@ def discover(filters):
         for name, seed, plusargs, post in entries:
             if filters and not any(f in name or f in top for f in filters):
                 continue
-            runs.append({"flist": flist, "top": top, "name": name, "seed": seed,
+            runs.append({"flist": flist, "top": top, "name": f"{top}:{name}", "seed": seed,
                          "plusargs": plusargs, "post": post})
     return runs
 
@@ -102,7 +102,7 @@ def verilator_build(flist, top, outdir, extra, log, timeout):
 
 def execute(run, args, outdir, builds):
     name = run["name"]
-    rundir = outdir / name
+    rundir = outdir / run["top"] / name.split(":", 1)[1]
     rundir.mkdir(parents=True, exist_ok=True)
     log = rundir / f"{args.sim}.log"
     log.write_text("")
