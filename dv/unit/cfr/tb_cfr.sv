@@ -1,0 +1,590 @@
+`timescale 1ns / 1ps
+// Unit testbench of tba_cfr: exact bypass, directed peaks against a model, PAPR and EVM on OFDM.
+module tb_cfr;
+  import tba_pkg::*;
+
+  localparam int unsigned WATCHDOG = 3000000;
+  localparam real PI = 3.141592653589793;
+  localparam int unsigned N_FFT = 8192;  // 15 kHz bins at 122.88 Msps
+  localparam int unsigned N_SC = 1200;  // subcarriers of a 20 MHz carrier
+  localparam real FS = 122.88e6;
+  localparam real CAR_MHZ[N_CAR] = '{-15.0, 22.5};
+  localparam real PASS_MHZ = 18.0;
+  localparam int unsigned FREE_AFTER = 32;  // generator busy span is len - h + FREE_AFTER samples
+  localparam real PAPR_TARGET = 8.5;
+  localparam real EVM_TARGET = 0.05;
+  localparam int N_GEN_MODEL = 4;
+
+  logic      clk = 1'b0;
+  logic      rst_n = 1'b0;
+  logic      lock = 1'b0;
+  cfg_t      cfg;
+  ant_beat_t beat;
+  ant_beat_t out_beat;
+  evt_t      evt;
+
+  always #1 clk = ~clk;
+
+  tba_cfr u_dut (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_lock (lock),
+      .i_cfg  (cfg),
+      .i_beat (beat),
+      .o_beat (out_beat),
+      .o_evt  (evt)
+  );
+
+  string test_name;
+  int    errors = 0;
+  int    cycles = 0;
+  int    n_samples;  // per antenna
+  int    pulse_len;
+  int    thresh;
+  int    skip_seen = 0;
+  int    sat_seen = 0;
+
+  // Stimulus and capture, per antenna and sample
+  int    x_i[N_ANT][$];
+  int    x_q[N_ANT][$];
+  bit    x_gate[N_ANT][$];
+  bit    x_sof[N_ANT][$];
+  int    y_i[N_ANT][$];
+  int    y_q[N_ANT][$];
+  bit    y_gate[N_ANT][$];
+  bit    y_sof[N_ANT][$];
+  real   pulse_re[PULSE_TAPS];
+  real   pulse_im[PULSE_TAPS];
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) $fatal(1, "tb_cfr: watchdog after %0d cycles", cycles);
+    if (rst_n && evt.cfr_skip) skip_seen++;
+    if (rst_n && evt.sat_cfr) sat_seen++;
+  end
+
+  // CAPTURE AND LATENCY
+  bit in_valid_hist[$];
+  int in_ant_hist  [$];
+
+  always @(posedge clk) begin
+    bit v;
+    int a;
+    in_valid_hist.push_back(rst_n && beat.valid && !lock);
+    in_ant_hist.push_back(beat.ant);
+    if (in_valid_hist.size() > CFR_LAT) begin
+      v = in_valid_hist.pop_front();
+      a = in_ant_hist.pop_front();
+      if (rst_n && out_beat.valid !== v) begin
+        errors++;
+        $error("tb_cfr: output valid %b, expected %b (latency %0d)", out_beat.valid, v, CFR_LAT);
+      end else if (v) begin
+        if (out_beat.ant != 2'(a)) begin
+          errors++;
+          $error("tb_cfr: output antenna %0d, expected %0d", out_beat.ant, a);
+        end
+        y_i[a].push_back(int'(out_beat.iq.i));
+        y_q[a].push_back(int'(out_beat.iq.q));
+        y_gate[a].push_back(out_beat.gate);
+        y_sof[a].push_back(out_beat.sof);
+      end
+    end
+  end
+
+  // FFT OVER MODULE ARRAYS
+  real fft_re[N_FFT];
+  real fft_im[N_FFT];
+
+  task automatic fft(bit inverse);
+    int  j;
+    real wr;
+    real wi;
+    real tr;
+    real ti;
+    real ang;
+    j = 0;
+    for (int i = 1; i < N_FFT; i++) begin
+      int bit_mask;
+      bit_mask = N_FFT >> 1;
+      while (j & bit_mask) begin
+        j ^= bit_mask;
+        bit_mask >>= 1;
+      end
+      j |= bit_mask;
+      if (i < j) begin
+        tr = fft_re[i];
+        fft_re[i] = fft_re[j];
+        fft_re[j] = tr;
+        ti = fft_im[i];
+        fft_im[i] = fft_im[j];
+        fft_im[j] = ti;
+      end
+    end
+    for (int len = 2; len <= N_FFT; len <<= 1) begin
+      ang = 2.0 * PI / real'(len) * (inverse ? 1.0 : -1.0);
+      for (int i = 0; i < N_FFT; i += len) begin
+        for (int k = 0; k < len / 2; k++) begin
+          real ur;
+          real ui;
+          real vr;
+          real vi;
+          wr = $cos(ang * k);
+          wi = $sin(ang * k);
+          ur = fft_re[i+k];
+          ui = fft_im[i+k];
+          vr = fft_re[i+k+len/2] * wr - fft_im[i+k+len/2] * wi;
+          vi = fft_re[i+k+len/2] * wi + fft_im[i+k+len/2] * wr;
+          fft_re[i+k] = ur + vr;
+          fft_im[i+k] = ui + vi;
+          fft_re[i+k+len/2] = ur - vr;
+          fft_im[i+k+len/2] = ui - vi;
+        end
+      end
+    end
+  endtask
+
+  function automatic int carrier_bin(int c, int sc);
+    int centre;
+    int offset;
+    centre = int'(CAR_MHZ[c] * 1.0e6 / 15.0e3);
+    offset = (sc < N_SC / 2) ? sc - N_SC / 2 : sc - N_SC / 2 + 1;  // skip the carrier's DC
+    return (centre + offset + N_FFT) % N_FFT;
+  endfunction
+
+  // PULSE: windowed sinc per carrier band, summed, one at the centre tap
+  task automatic make_pulse(int len);
+    int  h;
+    real t;
+    real s;
+    real w;
+    h = (len - 1) / 2;
+    for (int k = 0; k < PULSE_TAPS; k++) begin
+      pulse_re[k] = 0.0;
+      pulse_im[k] = 0.0;
+      if (k >= len) continue;
+      t = real'(k - h);
+      s = (t == 0.0) ? 1.0 :
+          $sin(PI * PASS_MHZ * 1.0e6 / FS * t) / (PI * PASS_MHZ * 1.0e6 / FS * t);
+      w = (len == 1) ? 1.0 : 0.5 - 0.5 * $cos(2.0 * PI * real'(k + 1) / real'(len + 1));
+      for (int c = 0; c < N_CAR; c++) begin
+        pulse_re[k] += 0.5 * w * s * $cos(2.0 * PI * CAR_MHZ[c] * 1.0e6 / FS * t);
+        pulse_im[k] += 0.5 * w * s * $sin(2.0 * PI * CAR_MHZ[c] * 1.0e6 / FS * t);
+      end
+    end
+  endtask
+
+  task automatic load_pulse();
+    if ($test$plusargs("wild_pulse")) begin
+      // large side taps push neighbours of a peak past full scale
+      for (int k = 0; k < PULSE_TAPS; k++) begin
+        pulse_re[k] = real'(int'($urandom_range(60000)) - 30000) / 16384.0;
+        pulse_im[k] = real'(int'($urandom_range(60000)) - 30000) / 16384.0;
+      end
+    end
+    for (int k = 0; k < PULSE_TAPS; k++) begin
+      cplx16_t p;
+      p.i = 16'($rtoi(pulse_re[k] * 16384.0 + (pulse_re[k] >= 0 ? 0.5 : -0.5)));
+      p.q = 16'($rtoi(pulse_im[k] * 16384.0 + (pulse_im[k] >= 0 ? 0.5 : -0.5)));
+      cfg.pulse[k] = p;
+      pulse_re[k] = real'(p.i) / 16384.0;
+      pulse_im[k] = real'(p.q) / 16384.0;
+    end
+    cfg.cfr_pulse_len = 7'(pulse_len);
+  endtask
+
+  // STIMULUS
+  int    relock_at = -1;
+  string change;  // frame bank change at the second marker: "thresh" or "bypass"
+  int    change_at = 1500;
+  int    thresh2;
+
+  function automatic int thresh_of(int n);
+    return (change == "thresh" && n >= change_at) ? thresh2 : thresh;
+  endfunction
+
+  function automatic bit active_at(int n);
+    return !(change == "bypass" && n >= change_at);
+  endfunction
+
+  task automatic drive();
+    for (int n = 0; n < n_samples; n++) begin
+      if (n == change_at - 100 && change == "thresh") cfg.cfr_thresh = {16'(thresh2), 16'(thresh2)};
+      if (n == change_at - 100 && change == "bypass") cfg.cfr_bypass = 2'b11;
+      if (n == relock_at) begin
+        @(negedge clk);
+        beat = '0;
+        repeat (CFR_LAT + 8) @(negedge clk);
+        lock = 1'b1;
+        @(negedge clk);
+        lock = 1'b0;
+        repeat ($urandom_range(1, 7)) @(negedge clk);
+      end
+      for (int a = 0; a < N_ANT; a++) begin
+        @(negedge clk);
+        beat.valid = 1'b1;
+        beat.ant   = 2'(a);
+        beat.gate  = x_gate[a][n];
+        beat.sof   = x_sof[a][n];
+        beat.iq.i  = 16'(x_i[a][n]);
+        beat.iq.q  = 16'(x_q[a][n]);
+      end
+    end
+    @(negedge clk);
+    beat = '0;
+    repeat (CFR_LAT + 20) @(negedge clk);
+  endtask
+
+  // OFDM-LIKE INPUT
+  real sym_re[N_ANT][$];  // clean transmitted spectrum, per antenna, all symbols back to back
+  real sym_im[N_ANT][$];
+
+  task automatic make_ofdm(int n_sym, real rms);
+    real scale;
+    scale = rms / $sqrt(real'(2 * N_SC));
+    for (int a = 0; a < N_ANT; a++) begin
+      for (int s = 0; s < n_sym; s++) begin
+        for (int k = 0; k < N_FFT; k++) begin
+          fft_re[k] = 0.0;
+          fft_im[k] = 0.0;
+        end
+        for (int c = 0; c < N_CAR; c++) begin
+          for (int sc = 0; sc < N_SC; sc++) begin
+            int b;
+            b = carrier_bin(c, sc);
+            fft_re[b] = ($urandom_range(1) == 1) ? 0.7071067811865476 : -0.7071067811865476;
+            fft_im[b] = ($urandom_range(1) == 1) ? 0.7071067811865476 : -0.7071067811865476;
+          end
+        end
+        fft(1'b1);
+        for (int k = 0; k < N_FFT; k++) begin
+          int vi;
+          int vq;
+          vi = $rtoi(fft_re[k] * scale + (fft_re[k] >= 0 ? 0.5 : -0.5));
+          vq = $rtoi(fft_im[k] * scale + (fft_im[k] >= 0 ? 0.5 : -0.5));
+          x_i[a].push_back(vi);
+          x_q[a].push_back(vq);
+          x_gate[a].push_back(1'b1);
+          x_sof[a].push_back(s == 0 && k == 0);
+        end
+      end
+    end
+    n_samples = n_sym * N_FFT;
+  endtask
+
+  function automatic real papr_db(int a_first, int a_last, bit use_out, real prob);
+    real p[$];
+    real mean;
+    int idx;
+    mean = 0.0;
+    for (int a = a_first; a <= a_last; a++) begin
+      for (int n = 0; n < n_samples; n++) begin
+        real v;
+        v = use_out ? real'(y_i[a][n]) ** 2 + real'(y_q[a][n]) ** 2
+                    : real'(x_i[a][n]) ** 2 + real'(x_q[a][n]) ** 2;
+        p.push_back(v);
+        mean += v;
+      end
+    end
+    mean /= real'(p.size());
+    p.rsort();
+    idx = int'(prob * real'(p.size()));
+    return 10.0 * $log10(p[idx] / mean);
+  endfunction
+
+  task automatic measure_ofdm(int n_sym);
+    real evm_num  [N_CAR];
+    real evm_den  [N_CAR];
+    real papr_in;
+    real papr_out;
+    real evm;
+    for (int c = 0; c < N_CAR; c++) begin
+      evm_num[c] = 0.0;
+      evm_den[c] = 0.0;
+    end
+    for (int a = 0; a < N_ANT; a++) begin
+      if (y_i[a].size() != n_samples) begin
+        errors++;
+        $error("tb_cfr: antenna %0d captured %0d samples of %0d", a, y_i[a].size(), n_samples);
+        return;
+      end
+      for (int s = 0; s < n_sym; s++) begin
+        real ref_re[N_FFT];
+        real ref_im[N_FFT];
+        for (int k = 0; k < N_FFT; k++) begin
+          fft_re[k] = real'(x_i[a][s*N_FFT+k]);
+          fft_im[k] = real'(x_q[a][s*N_FFT+k]);
+        end
+        fft(1'b0);
+        ref_re = fft_re;
+        ref_im = fft_im;
+        for (int k = 0; k < N_FFT; k++) begin
+          fft_re[k] = real'(y_i[a][s*N_FFT+k]);
+          fft_im[k] = real'(y_q[a][s*N_FFT+k]);
+        end
+        fft(1'b0);
+        for (int c = 0; c < N_CAR; c++) begin
+          for (int sc = 0; sc < N_SC; sc++) begin
+            int b;
+            b = carrier_bin(c, sc);
+            evm_num[c] += (fft_re[b] - ref_re[b]) ** 2 + (fft_im[b] - ref_im[b]) ** 2;
+            evm_den[c] += ref_re[b] ** 2 + ref_im[b] ** 2;
+          end
+        end
+      end
+    end
+    papr_in  = papr_db(0, N_ANT - 1, 1'b0, 1.0e-4);
+    papr_out = papr_db(0, N_ANT - 1, 1'b1, 1.0e-4);
+    $display("tb_cfr: %0d samples per antenna, threshold %0d (8 dB over rms), pulse %0d taps",
+             n_samples, thresh, pulse_len);
+    $display("tb_cfr: PAPR at 1e-4: input %.2f dB, output %.2f dB (target <= %.1f dB)", papr_in,
+             papr_out, PAPR_TARGET);
+    if (papr_out > PAPR_TARGET) begin
+      errors++;
+      $error("tb_cfr: PAPR target missed");
+    end
+    for (int c = 0; c < N_CAR; c++) begin
+      evm = $sqrt(evm_num[c] / evm_den[c]);
+      $display("tb_cfr: carrier %0d added EVM %.2f %% (target <= %.1f %%)", c, 100.0 * evm,
+               100.0 * EVM_TARGET);
+      if (evm > EVM_TARGET) begin
+        errors++;
+        $error("tb_cfr: EVM target missed on carrier %0d", c);
+      end
+    end
+    $display("tb_cfr: cfr_skip events %0d, sat_cfr events %0d", skip_seen, sat_seen);
+  endtask
+
+  // DIRECTED PEAKS MODEL
+  // One stage active; peaks, generator choice and skips follow the rules
+  // written in the interface notes.
+  int sat_sure = 0;
+  int sat_maybe = 0;
+
+  task automatic check_directed(int stage);
+    int  busy_until[N_GEN_MODEL];
+    int  h;
+    int  skips;
+    int  taken;
+    real worst;
+    h = (pulse_len - 1) / 2;
+    skips = 0;
+    taken = 0;
+    worst = 0.0;
+    for (int a = 0; a < N_ANT; a++) begin
+      real corr_re[$];
+      real corr_im[$];
+      real corr_abs[$];
+      longint p[$];
+      for (int n = 0; n < n_samples; n++) begin
+        corr_re.push_back(0.0);
+        corr_im.push_back(0.0);
+        corr_abs.push_back(0.0);
+        p.push_back(longint'(x_i[a][n]) ** 2 + longint'(x_q[a][n]) ** 2);
+      end
+      for (int g = 0; g < N_GEN_MODEL; g++) busy_until[g] = -1000000;
+      for (int n = 0; n + 1 < n_samples; n++) begin
+        bit     peak;
+        int     g_pick;
+        real    mag;
+        real    ex;
+        longint p_prev;
+        int     level;
+        // a relock clears the history and every generator
+        if (n == relock_at) begin
+          for (int g = 0; g < N_GEN_MODEL; g++) busy_until[g] = -1000000;
+        end
+        if (n + 1 == relock_at) continue;
+        p_prev = (n == 0 || n == relock_at) ? 0 : p[n-1];
+        level = thresh_of(n);
+        peak   = p[n] > longint'(level) * longint'(level) && p[n] >= p_prev && p[n] > p[n+1]
+                 && active_at(n);
+        if (!peak) continue;
+        g_pick = -1;
+        for (int g = N_GEN_MODEL - 1; g >= 0; g--) if (n >= busy_until[g]) g_pick = g;
+        if (g_pick < 0) begin
+          skips++;
+          continue;
+        end
+        taken++;
+        busy_until[g_pick] = n + pulse_len - h + FREE_AFTER;
+        mag = $sqrt(real'(p[n]));
+        ex = mag - real'(thresh_of(n));
+        for (int k = 0; k < pulse_len; k++) begin
+          int  m;
+          real cr;
+          real ci;
+          m = n - h + k;
+          if (m < 0 || m >= n_samples) continue;
+          if (relock_at > 0 && (n < relock_at) != (m < relock_at)) continue;
+          if (!active_at(m)) continue;
+          cr = ex * real'(x_i[a][n]) / mag;
+          ci = ex * real'(x_q[a][n]) / mag;
+          corr_re[m] += cr * pulse_re[k] - ci * pulse_im[k];
+          corr_im[m] += cr * pulse_im[k] + ci * pulse_re[k];
+          corr_abs[m] += (ex * 2.0e-3 + 1.5) * $sqrt(pulse_re[k] ** 2 + pulse_im[k] ** 2);
+        end
+      end
+      for (int n = 0; n < n_samples; n++) begin
+        real er;
+        real ei;
+        real bound;
+        real want_i;
+        real want_q;
+        want_i = real'(x_i[a][n]) - corr_re[n];
+        want_q = real'(x_q[a][n]) - corr_im[n];
+        // output rounding, plus the CORDIC's relative and fixed-point error on every pulse present
+        bound  = 1.0 + corr_abs[n];
+        if (want_i > 32767.0 + bound || want_i < -32768.0 - bound
+            || want_q > 32767.0 + bound || want_q < -32768.0 - bound)
+          sat_sure++;
+        else if (want_i > 32767.0 - bound || want_i < -32768.0 + bound
+                 || want_q > 32767.0 - bound || want_q < -32768.0 + bound)
+          sat_maybe++;
+        if (want_i > 32767.0) want_i = 32767.0;
+        if (want_i < -32768.0) want_i = -32768.0;
+        if (want_q > 32767.0) want_q = 32767.0;
+        if (want_q < -32768.0) want_q = -32768.0;
+        er = real'(y_i[a][n]) - want_i;
+        ei = real'(y_q[a][n]) - want_q;
+        if (er < 0) er = -er;
+        if (ei < 0) ei = -ei;
+        if (er > worst) worst = er;
+        if (ei > worst) worst = ei;
+        if ((er > bound || ei > bound) && errors < 20) begin
+          errors++;
+          $error("tb_cfr: stage %0d antenna %0d sample %0d got (%0d,%0d), model (%.1f,%.1f)",
+                 stage, a, n, y_i[a][n], y_q[a][n], real'(x_i[a][n]) - corr_re[n],
+                 real'(x_q[a][n]) - corr_im[n]);
+        end
+        if (y_gate[a][n] !== x_gate[a][n] || y_sof[a][n] !== x_sof[a][n]) begin
+          errors++;
+          $error("tb_cfr: gate or marker moved at antenna %0d sample %0d", a, n);
+        end
+      end
+    end
+    $display(
+        "tb_cfr: directed stage %0d pulse %0d: %0d peaks taken, %0d skipped (model), %0d skip events, worst error %.2f LSB",
+        stage, pulse_len, taken, skips, skip_seen, worst);
+    if (skips != skip_seen) begin
+      errors++;
+      $error("tb_cfr: skip count %0d, model %0d", skip_seen, skips);
+    end
+    $display("tb_cfr: sat_cfr events %0d, model %0d certain and %0d borderline", sat_seen,
+             sat_sure, sat_maybe);
+    if (sat_seen < sat_sure || sat_seen > sat_sure + sat_maybe) begin
+      errors++;
+      $error("tb_cfr: saturation count outside the model's range");
+    end
+    if (taken == 0 || skips == 0) begin
+      errors++;
+      $error("tb_cfr: directed pattern exercised too little");
+    end
+  endtask
+
+  task automatic make_spikes();
+    int n;
+    n_samples = 3000;
+    for (int a = 0; a < N_ANT; a++) begin
+      for (int k = 0; k < n_samples; k++) begin
+        // a quiet floor below the threshold keeps the local maximum rule busy
+        x_i[a].push_back(int'($urandom_range(400)) - 200);
+        x_q[a].push_back(int'($urandom_range(400)) - 200);
+        x_gate[a].push_back(1'b1);
+        x_sof[a].push_back(k == 40 || (change != "" && k == change_at));
+      end
+      // peaks close to the start of the stream and of a restart
+      x_i[a][5] = thresh + 3000;
+      if (relock_at > 0) x_q[a][relock_at+3] = -thresh - 2500;
+      n = 80;
+      while (n < n_samples - 100) begin
+        real ang;
+        real amp;
+        int  kind;
+        ang = 2.0 * PI * real'($urandom_range(9999)) / 10000.0;
+        amp = real'(thresh) + 200.0 + real'($urandom_range(9000));
+        x_i[a][n] = $rtoi(amp * $cos(ang));
+        x_q[a][n] = $rtoi(amp * $sin(ang));
+        kind = $urandom_range(9);
+        if (kind == 0) begin
+          // plateau: the later of two equal samples is the peak
+          x_i[a][n+1] = x_i[a][n];
+          x_q[a][n+1] = x_q[a][n];
+        end else if (kind == 1) begin
+          // just below the threshold
+          x_i[a][n] = thresh - 1;
+          x_q[a][n] = 0;
+        end
+        case ($urandom_range(
+            5
+        ))
+          0: n += pulse_len - (pulse_len - 1) / 2 + FREE_AFTER;  // exactly when a generator frees
+          1: n += pulse_len - (pulse_len - 1) / 2 + FREE_AFTER - 1;
+          2: n += 2 + $urandom_range(6);
+          3: n += 3;
+          default: n += 2 + $urandom_range(40);
+        endcase
+      end
+    end
+  endtask
+
+  initial begin
+    int  n_sym;
+    real rms;
+    int  stage;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "papr";
+    if (!$value$plusargs("len=%d", pulse_len)) pulse_len = 63;
+    if (!$value$plusargs("symbols=%d", n_sym)) n_sym = 4;
+    if (!$value$plusargs("stage=%d", stage)) stage = 0;
+    if (!$value$plusargs("relock_at=%d", relock_at)) relock_at = -1;
+    if (!$value$plusargs("change=%s", change)) change = "";
+    cfg = '0;
+    beat = '0;
+    rms = 4000.0;
+    thresh = $rtoi(rms * $pow(10.0, 8.0 / 20.0) + 0.5);
+    thresh2 = thresh + 2500;
+    make_pulse(pulse_len);
+    load_pulse();
+    cfg.cfr_thresh[0] = 16'(thresh);
+    cfg.cfr_thresh[1] = 16'(thresh);
+    cfg.cfr_bypass = 2'b00;
+    if (test_name == "bypass") cfg.cfr_bypass = 2'b11;
+    if (test_name == "directed") cfg.cfr_bypass = (stage == 0) ? 2'b10 : 2'b01;
+    if (test_name == "directed") make_spikes();
+    else make_ofdm(n_sym, rms);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    lock = 1'b1;
+    @(negedge clk);
+    lock = 1'b0;
+    repeat (3) @(negedge clk);
+    drive();
+
+    if (test_name == "bypass") begin
+      int diff;
+      diff = 0;
+      for (int a = 0; a < N_ANT; a++) begin
+        for (int n = 0; n < n_samples; n++) begin
+          if (y_i[a][n] != x_i[a][n] || y_q[a][n] != x_q[a][n] || y_gate[a][n] != x_gate[a][n]
+              || y_sof[a][n] != x_sof[a][n])
+            diff++;
+        end
+      end
+      $display("tb_cfr: bypass: %0d of %0d samples differ", diff, N_ANT * n_samples);
+      for (int n = 0; n < 4; n++)
+      $display("  in %0d %0d out %0d %0d", x_i[0][n], x_q[0][n], y_i[0][n], y_q[0][n]);
+      if (diff != 0 || skip_seen != 0 || sat_seen != 0) begin
+        errors++;
+        $error("tb_cfr: bypass changed the stream");
+      end
+    end else if (test_name == "directed") begin
+      check_directed(stage);
+    end else begin
+      measure_ofdm(n_sym);
+    end
+    if (errors == 0) $display("RESULT: PASS");
+    else $fatal(1, "RESULT: FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/tba_pkg.sv
+rtl/tba_dac.sv
+dv/unit/dac/tb_dac.sv
