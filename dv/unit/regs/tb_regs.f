@@ -1,0 +1,3 @@
+rtl/tba_pkg.sv
+rtl/tba_regs.sv
+dv/unit/regs/tb_regs.sv

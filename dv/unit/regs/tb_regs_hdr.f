@@ -1,0 +1,4 @@
+rtl/tba_pkg.sv
+rtl/tba_regs.sv
+dv/unit/regs/tb_regs_hdr.sv
+dv/unit/regs/tba_regs_hdr.c
