@@ -1,0 +1,76 @@
+Grid store
+----------
+
+``tba_grid`` holds the eight slots in one single-port RAM of 800 words of 220
+bits (``tba_ram_sp``, four 256 x 256 macros). Slot s uses words 100 s to
+100 s + 99, one word per RB. A compressor on the write side and a bin
+sequencer on the read side share the port.
+
+======================  ================================================================
+Module                  Role
+======================  ================================================================
+``tba_grid``            RAM port arbitration, busy
+``tba_grid_comp``       beat register, fit mask, RB assembly, rounding and saturation
+                        lanes, two-word write FIFO
+``tba_grid_rd``         job queue, bin sequencer, RAM read, RE select, decode shift
+``tba_grid_pkg``        slot addressing
+======================  ================================================================
+
+Compressor
+~~~~~~~~~~
+
+The beat is registered, then one stage compares each of its eight values with
+the constant bounds of every exponent: v fits exponent e when
+-(256 x 2^e) - 2^(e-1) <= v <= 256 x 2^e - 1 - 2^(e-1), which is the rounding
+rule without an adder. The eight-bit fit masks of the three beats are ANDed,
+and a priority encoder picks the exponent when beat 2 arrives. The RB (384
+bits) then passes through eight lanes, one beat per cycle: a 17-bit add of the
+rounding constant, then the arithmetic shift and the saturation to nine bits.
+The third lane completes the word, which enters a two-word FIFO toward the RAM.
+An RB takes three cycles in the lanes and the next one cannot complete sooner,
+so the lanes never stall.
+
+Read side and arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer counts bins 0 to 2047. At the first bin of each half it loads
+the RB and RE counters (RB N/2 and RE 6 for odd N in the upper half, RB 0 and
+RE 0 in the lower half) and then steps them. A read is issued at the first
+bin of every RB inside the job's range; an RB outside the range is flagged
+zero and not read. The word is registered after the macro (P2), the RE is
+selected (P3), and the mantissas are shifted into s2.13 in the output
+register. A queued job loads in the cycle of the running job's bin 2047, so
+the next bin 0 follows with no gap.
+
+Reads always win the RAM port. They come at most once every six cycles (an
+RB with only six bins occurs at the split of an odd N, and at the end of a
+job), and the compressor delivers at most one word every three cycles, so a
+waiting word is written within one cycle and the FIFO never holds more than
+one word. ``o_wready`` is the registered "FIFO not full" and stays high in
+practice. An assertion checks that reads never come in consecutive cycles and
+that the FIFO never overflows.
+
+Storage
+~~~~~~~
+
+The RAM holds 176,000 bits (800 x 220) in macros of 262,144 bits. The flops
+are the compressor's beat, RB and lane registers and its word FIFO (about
+1,700) and the reader's job, word and pipeline registers (about 500), as
+counted from the RTL.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench (``dv/unit/grid``) computes the expected decoded value of
+every value with its own model of the compression rule, and the expected bin
+from its own model of the mapping (bin to subcarrier, subcarrier to RB and
+RE). It writes all 100 RBs of a slot, with random RBs of every exponent, full
+scale values and the directed values 32,703, 32,704, 32,767, -32,768,
+-32,767, 32,640, 0, 1 and -1, then runs jobs with N cycling through 6, 15, 25,
+50, 75 and 100 and a random first RB and RB count. Writing of the next round
+overlaps with the reading of the other slots, so writes run at full rate
+while jobs read. The testbench checks every bin bit for bit, the sop, the job
+record, back-to-back jobs without a gap, the start latency, the slot pulses,
+and ready low under reset. A flush test checks that a queued job is dropped
+and the running one completes. All runs of ``tb_grid.tests`` pass in the
+simulator and in Verilator.
