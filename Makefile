@@ -47,13 +47,19 @@ test-model:
 	$(PYTHON) -m pytest -q dv/model
 
 # FORMAL
-formal:
+# Every proof runs from formal/, where its file paths start. A proof passes
+# only when SymbiYosys reports PASS for every task.
+FORMAL_PROOFS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
 	@mkdir -p $(BUILD)/formal
-	@set -e; for f in formal/*.sby; do \
-	    echo "sby $$f"; sby -f -d $(BUILD)/formal/$$(basename $$f .sby) $$f > $(BUILD)/formal/$$(basename $$f .sby).log 2>&1 \
-	    || { tail -n 20 $(BUILD)/formal/$$(basename $$f .sby).log; exit 1; }; \
-	    grep -h "DONE (PASS" $(BUILD)/formal/$$(basename $$f .sby).log; \
-	done
+	@rm -rf $(BUILD)/formal/$*
+	cd formal && sby -f --prefix ../$(BUILD)/formal/$* $*.sby > ../$(BUILD)/formal/$*.log 2>&1 \
+	    || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }
+	@grep -E "DONE \(" $(BUILD)/formal/$*.log
+	@! grep -E "DONE \((FAIL|UNKNOWN|TIMEOUT|ERROR)" $(BUILD)/formal/$*.log
 
 # SYNTHESIS (full size, storage report)
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM

@@ -69,8 +69,9 @@ the cycle ``p`` in which a locking ``i_frame_pulse`` is high:
   locked and the pipeline is running. All four ports are valid together.
   Samples outside every transmitted symbol are exactly zero.
 
-ADVANCE ranges from 0 to ADVANCE_MAX = 4,915,200 - LOOKAHEAD - L_OUT, so the
-first frame may start as early as about 66,500 cycles after the lock. Inside
+ADVANCE ranges from 0 to ADVANCE_MAX = 4,915,200 - LOOKAHEAD - L_OUT - 32,
+so the first frame may start as early as 66,077 cycles after the lock. The 32
+cycles leave room for the commit and the first record after the lock cycle. Inside
 the block, output time runs L_OUT cycles ahead of DAC time and record time
 LOOKAHEAD = 65,536 cycles ahead of output time.
 

@@ -52,14 +52,15 @@ package tba_pkg;
   localparam int unsigned CPW_READAHEAD = 96;
   localparam int unsigned GRID_RD_LAT_MAX = 32;
   localparam int unsigned FFT_LAT_MAX = 2150;
-  localparam int unsigned DUC_LAT = 160;
+  localparam int unsigned DUC_LAT = 150;
   localparam int unsigned MIX_LAT = 16;
-  localparam int unsigned CFR_STAGE_LAT = 384;
+  localparam int unsigned CFR_STAGE_LAT = 169;
   localparam int unsigned CFR_LAT = 2 * CFR_STAGE_LAT;
   localparam int unsigned DAC_LAT = 2;
   localparam int unsigned L_OUT = 3 + DUC_LAT + MIX_LAT + CFR_LAT + DAC_LAT;
-  localparam int unsigned ADVANCE_MAX = FRAME_CYC - LOOKAHEAD - L_OUT;
-  localparam logic [10:0] FFT_SHIFT_DEFAULT = 11'h03F;
+  localparam int unsigned TIMER_LEAD = 32;  // least lead of the first record time after a lock
+  localparam int unsigned ADVANCE_MAX = FRAME_CYC - LOOKAHEAD - L_OUT - TIMER_LEAD;
+  localparam logic [10:0] FFT_SHIFT_DEFAULT = 11'h2AD;
 
   // AXI
   localparam int unsigned AXI_ADDR_W = 40;

@@ -5,3 +5,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/tba_pkg.sv"
 
 // Macro simulation models keep the macro's own port names
 lint_off -rule DECLFILENAME -file "*rtl/models/*"
+
+// The flop version of the delay line holds no control state, so it ignores the reset
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tba_delay_line.sv" -match "*'i_rst_n'*"
