@@ -1,0 +1,119 @@
+Cyclic prefix and windowing
+---------------------------
+
+``tba_cpw`` is one slot pipeline shared by the eight streams. Every even
+cycle it selects the sample of one stream that will be shown 17 cycles later,
+so stage k of the pipeline always works on output time T - 17 + k and no
+stream needs a sample counter. The sample's position in its symbol comes
+from a subtraction of the symbol's start from T.
+
+Symbol queues
+~~~~~~~~~~~~~
+
+Each stream has a ring of three entries holding the play record (start, CP
+and gate lengths, ``last_tx``, zero or late, window length, pages) together
+with three control fields:
+
+- ``playable``, set while the symbol is waiting or playing,
+- ``held``, the pages the symbol still owns,
+- ``release``, the pages waiting for the free sequencer.
+
+An entry is free for a new symbol once all three are clear, so a symbol that
+finished playing can still be giving back pages while the next ones play. The
+head pointer moves when the head's last sample is selected. A flush clears
+``playable`` everywhere and moves every held page to ``release``.
+
+Slot pipeline
+~~~~~~~~~~~~~
+
+=======  =====================================================================
+Stage    Work
+=======  =====================================================================
+0        head entry of the slot's stream (24-to-1 select)
+1        T - t_start in samples (28-bit subtract)
+2        active, gate, window, overlap and ramp tests, body index, table
+         indices (12-bit compares)
+3        pool read request, normal free, queue and overlap state updates,
+         first level of the table select
+4        second level of the table select, read request shown
+5        gains: r or 1.0, f or 0, ramp gain or 1.0
+7        suffix buffer read
+8        pool data back, suffix buffer write
+9 to 15  window arithmetic (``tba_cpw_window``)
+16       output register load
+=======  =====================================================================
+
+The window arithmetic multiplies in two stages (two partial products, then
+their sum), adds the two products in the next stage, and rounds and saturates
+in the one after. The ramp gain is applied by a second multiply with its own
+rounding stage. Six 16 x 17 multipliers are used, I and Q in parallel.
+
+Overlap state
+~~~~~~~~~~~~~
+
+Three bits per stream carry the overlap across symbol boundaries:
+``whole`` (the playing symbol was played from sample 0), ``chain`` (the
+symbol that just ended may lend its suffix) and ``overlap`` (the playing
+symbol takes a suffix). ``chain`` is set only at the last sample of a whole
+symbol without ``last_tx``, and it lives for one slot, so any gap, late
+start, flush or unlock cuts it.
+
+The suffix buffer is one 512 x 32 single-port RAM (two 256 x 32 macros),
+64 words per stream. Body samples 0 to 63 of every playing symbol are
+written, with zeros where the gate is closed or the symbol is zero or late.
+Reads happen in stage 7 and writes in stage 8, and slots are two cycles
+apart, so a read and a write never fall in the same cycle.
+
+Page frees
+~~~~~~~~~~
+
+A normal free comes from stage 3 when the body read of word 255 of a page is
+issued, and owns the free port. Bulk releases are moved one entry at a time,
+lowest stream and entry first, into a sequencer (a page list and an 8-bit
+mask), which sends its lowest page in every cycle left free by normal frees.
+Normal frees come at most every other cycle, so a release of eight pages
+drains in at most 16 cycles once it reaches the sequencer, and all 88 pages
+in at most about 200.
+
+Frame marker
+~~~~~~~~~~~~
+
+A 23-bit counter follows output time + 17 within the frame. It is loaded when
+that time reaches 0 (the first frame after a lock) or from ``i_out_sof``,
+and an assertion checks the two agree. It marks sample 0 of every frame for
+``sof`` and switches the window tables in stage 2, one cycle before they are
+read.
+
+Storage
+~~~~~~~
+
+The suffix buffer holds 16,384 bits in two 256 x 32 macros. A Yosys count of
+the elaborated unit gives 7,568 flip-flops, of which the symbol entries take
+3,264 (24 entries of 136 bits) and the window tables 2,048.
+
+Unit tests
+~~~~~~~~~~
+
+``dv/unit/cpw/tb_cpw`` drives ``tba_cpw`` with a real ``tba_pool``, whose
+pages it writes through the pool's write port with random full-scale samples.
+A model written from the interface rules predicts every beat (gate, sof and
+data, bit exact) and the class and time of every page free. It also checks
+that no page is read while free or freed twice, that every free follows the
+page's last read, that every page comes back, the late-symbol events and the
+queue depth seen at each hand-over.
+
+===========  ===============================================================
+Test         Content
+===========  ===============================================================
+basic        back-to-back normal CP on all streams, W from 0 to 64
+cpmix        normal and extended CP in random order, truncated gates with
+             and without ``last_tx``, gaps
+zero         zero symbols between data symbols, ramps, queue filled to three
+late         hand-overs at t_start - 97, - 96, inside the read-ahead and
+             after the start
+flush        flush in mid-symbol, a symbol offered during the flush, restart
+queue        four offers at once to one stream, taken as the head finishes
+frame        symbols across the first frame boundary after the lock, table
+             switch and sof
+reset        reset in mid-traffic, an offer in the first cycle after reset
+===========  ===============================================================
