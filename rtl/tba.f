@@ -1,6 +1,42 @@
 rtl/tba_pkg.sv
+rtl/tba_dma_pkg.sv
+rtl/tba_fft_pkg.sv
+rtl/tba_grid_pkg.sv
 rtl/tba_ram_sp.sv
 rtl/tba_ram_2p.sv
 rtl/tba_delay_line.sv
 rtl/tba_pool.sv
+rtl/tba_regs.sv
+rtl/tba_timer.sv
+rtl/tba_dma_ring.sv
+rtl/tba_dma_symq.sv
+rtl/tba_dma_grid.sv
+rtl/tba_dma_wr.sv
+rtl/tba_dma.sv
+rtl/tba_grid_comp.sv
+rtl/tba_grid_rd.sv
+rtl/tba_grid.sv
+rtl/tba_sched_pages.sv
+rtl/tba_sched_edf.sv
+rtl/tba_sched_handoff.sv
+rtl/tba_sched.sv
+rtl/tba_fft_twiddle_rom.sv
+rtl/tba_fft_twiddle.sv
+rtl/tba_fft_bf.sv
+rtl/tba_fft_writer.sv
+rtl/tba_fft.sv
+rtl/tba_cpw_mul.sv
+rtl/tba_cpw_window.sv
+rtl/tba_cpw.sv
+rtl/tba_duc_mul.sv
+rtl/tba_duc_hb1.sv
+rtl/tba_duc.sv
+rtl/tba_mix_sin_rom.sv
+rtl/tba_mix_nco.sv
+rtl/tba_mix_delay.sv
+rtl/tba_mix.sv
+rtl/tba_cfr_cordic.sv
+rtl/tba_cfr_stage.sv
+rtl/tba_cfr.sv
+rtl/tba_dac.sv
 rtl/tba_top.sv
