@@ -12,7 +12,7 @@ TOP         := tba_top
 VLT_WAIVERS := rtl/lint/verilator.vlt
 
 .PHONY: all lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
-        formal synth pnr mutants clean
+        coverage formal synth pnr mutants clean
 
 all: lint elab test
 
@@ -44,7 +44,14 @@ test-verilator:
 	$(PYTHON) dv/run_tests.py --sim verilator --label verilator --jobs $(NPROC) $(TESTS)
 
 test-model:
-	$(PYTHON) -m pytest -q dv/model
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+# COVERAGE (Verilator line and branch points of the RTL, merged over every run)
+coverage:
+	rm -rf $(BUILD)/test/coverage
+	$(PYTHON) dv/run_tests.py --sim verilator --coverage --label coverage --jobs $(NPROC) $(TESTS) || true
+	$(PYTHON) scripts/coverage_report.py --data $(BUILD)/test/coverage \
+	    --detail $(BUILD)/test/coverage/missed.txt
 
 # FORMAL
 # Every proof runs from formal/, where its file paths start. A proof passes

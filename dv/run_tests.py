@@ -81,7 +81,7 @@ def run_cmd(cmd, log, timeout, cwd):
 
 def verilator_build(flist, top, outdir, extra, log, timeout):
     """Compile one testbench once; returns the path of the binary or None."""
-    mdir = outdir / "vl" / top
+    mdir = outdir / "obj" / top
     mdir.mkdir(parents=True, exist_ok=True)
     binary = mdir / "sim"
     stamp = mdir / "built.stamp"
@@ -112,6 +112,8 @@ def execute(run, args, outdir, builds):
         if binary is None:
             return name, "FAIL", "build failed", 0.0
         cmd = [str(binary), f"+verilator+seed+{run['seed']}", "+verilator+rand+reset+2"] + plusargs
+        if args.coverage:
+            cmd.append(f"+verilator+coverage+file+{rundir / 'coverage.dat'}")
     else:
         template = args.sim_cmd
         filled = template.format(flist=str(run["flist"].relative_to(ROOT)), top=run["top"],
@@ -147,6 +149,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--verilator-flags", default="")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage and keep one data file a run")
     parser.add_argument("filters", nargs="*")
     args = parser.parse_args()
 
@@ -164,6 +168,8 @@ def main():
     if args.sim == "verilator":
         tops = sorted({(r["top"], r["flist"]) for r in runs})
         extra = shlex.split(args.verilator_flags)
+        if args.coverage:
+            extra += ["--coverage-line", "--coverage-user"]
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = {}
             for top, flist in tops:
