@@ -23,7 +23,7 @@ lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVERS) -f $(MODEL_LIST) -f $(RTL_LIST)
 
 lint-slang:
-	slang --top $(TOP) -Weverything -Wno-unused-but-set-variable --error-limit 0 \
+	slang --top $(TOP) -Werror --error-limit 0 \
 	    -f $(MODEL_LIST) -f $(RTL_LIST)
 
 # ELABORATION BY SYNTHESIS
