@@ -15,28 +15,32 @@ import concurrent.futures
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "column", "old", "new", "test"]
 
-# Fixed operator list, tried in this order on a drawn line.
+# Fixed operator list, tried in this order on a drawn line: a pattern, the
+# text it matches and the text that replaces it.
 OPERATORS = [
-    ("==", "!="),
-    ("!=", "=="),
-    ("<=", "<"),
-    (">=", ">"),
-    (" < ", " <= "),
-    (" > ", " >= "),
-    ("&&", "||"),
-    ("||", "&&"),
-    (" + ", " - "),
-    (" - ", " + "),
-    ("1'b1", "1'b0"),
-    ("1'b0", "1'b1"),
-    (">>>", ">>"),
-    ("<<", ">>"),
-    (" & ", " | "),
-    (" | ", " & "),
-    ("!", ""),
+    (r"==", "==", "!="),
+    (r"!=", "!=", "=="),
+    (r"(?<=[\w)\]]) <= ", " <= ", " < "),
+    (r">=", ">=", ">"),
+    (r"(?<=[\w)\]]) < (?!=)", " < ", " <= "),
+    (r"(?<=[\w)\]]) > (?!=)", " > ", " >= "),
+    (r"&&", "&&", "||"),
+    (r"\|\|", "||", "&&"),
+    (r"(?<=[\w)\]]) \+ ", " + ", " - "),
+    (r"(?<=[\w)\]]) - ", " - ", " + "),
+    (r"1'b1", "1'b1", "1'b0"),
+    (r"1'b0", "1'b0", "1'b1"),
+    (r">>>", ">>>", ">>"),
+    (r"<<(?!=)", "<<", ">>"),
+    (r"(?<=[\w)\]]) & (?!&)", " & ", " | "),
+    (r"(?<=[\w)\]]) \| (?!\|)", " | ", " & "),
+    (r"!(?!=)", "!", ""),
 ]
+
+# A non-blocking assignment is no comparison
+ASSIGNMENT = re.compile(r"^\s*[A-Za-z_][\w.\[\]:+\-' ]*?\s*<=\s")
 
 CONTROL_UNITS = {"regs", "timer", "dma", "sched"}
 CONTROL_WORDS = re.compile(r"valid|ready|state|count|busy|free|start|done|flush|lock|"
@@ -67,12 +71,18 @@ def candidates():
                 continue
             if SKIP.match(text) or not text.strip():
                 continue
-            for old, new in OPERATORS:
-                if old in text:
+            skip_to = 0
+            assignment = ASSIGNMENT.match(text)
+            if assignment:
+                skip_to = assignment.end()
+            for pattern, old, new in OPERATORS:
+                match = next((m for m in re.finditer(pattern, text) if m.start() >= skip_to),
+                             None)
+                if match:
                     kind = "control" if (unit in CONTROL_UNITS or CONTROL_WORDS.search(text)) \
                         else "data"
-                    lines.append((str(path.relative_to(ROOT)), number, unit, kind, old, new,
-                                  text))
+                    lines.append((str(path.relative_to(ROOT)), number, match.start(), unit,
+                                  kind, old, new, text))
                     break
     return lines
 
@@ -89,7 +99,7 @@ def draw(count, seed, tests_by_unit):
             block = hashlib.sha256(block).digest()
     rows = []
     for kind, want in (("control", count // 2), ("data", count - count // 2)):
-        subset = [c for c in pool if c[3] == kind]
+        subset = [c for c in pool if c[4] == kind]
         keys = "\n".join(f"{c[0]}:{c[1]}" for c in subset) + "\n"
         out = subprocess.run(["shuf", f"--random-source={source}", "-n", str(want)],
                              input=keys, capture_output=True, text=True, check=True).stdout
@@ -98,9 +108,9 @@ def draw(count, seed, tests_by_unit):
             if f"{c[0]}:{c[1]}" in chosen:
                 rows.append(c)
     table = []
-    for index, (path, number, unit, kind, old, new, _text) in enumerate(rows, start=1):
+    for index, (path, number, column, unit, kind, old, new, _text) in enumerate(rows, start=1):
         table.append({"id": f"M{index:02d}", "unit": unit, "kind": kind, "file": path,
-                      "line": number, "old": old, "new": new,
+                      "line": number, "column": column, "old": old, "new": new,
                       "test": tests_by_unit.get(unit, "")})
     return table
 
@@ -116,9 +126,11 @@ def apply(row, workdir):
     target = workdir / row["file"]
     text = target.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
-    if number >= len(text) or row["old"] not in text[number]:
+    column = int(row["column"])
+    if number >= len(text) or text[number][column:column + len(row["old"])] != row["old"]:
         return False
-    text[number] = text[number].replace(row["old"], row["new"], 1)
+    line = text[number]
+    text[number] = line[:column] + row["new"] + line[column + len(row["old"]):]
     target.write_text("".join(text))
     return True
 
