@@ -68,6 +68,10 @@ formal-%:
 	@grep -E "DONE \(" $(BUILD)/formal/$*.log
 	@! grep -E "DONE \((FAIL|UNKNOWN|TIMEOUT|ERROR)" $(BUILD)/formal/$*.log
 
+# MUTANTS (deliberate one-line faults, each run against its named test)
+mutants:
+	$(PYTHON) scripts/mutants.py run --sim-cmd '$(SIM_CMD)' --jobs $(NPROC)
+
 # SYNTHESIS (full size, storage report)
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_MACROS := fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_128x64 \

@@ -52,3 +52,25 @@ fakeram macros, and a smaller one stays in flops. ``tba_delay_line`` gives a
 fixed delay on a one-port macro by storing sample pairs and alternating one
 read and one write access. The page pool holds 88 pages of 256 x 32 bits, one
 macro each, so an IFFT write and a CP read never meet in one macro.
+
+.. include:: arch/regs.rst
+
+.. include:: arch/timer.rst
+
+.. include:: arch/dma.rst
+
+.. include:: arch/grid.rst
+
+.. include:: arch/sched.rst
+
+.. include:: arch/fft.rst
+
+.. include:: arch/cpw.rst
+
+.. include:: arch/duc.rst
+
+.. include:: arch/mix.rst
+
+.. include:: arch/cfr.rst
+
+.. include:: arch/dac.rst

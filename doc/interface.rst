@@ -16,18 +16,18 @@ free.
 Ports
 -----
 
-=========================  ====  =====  ===================================================
-Port                       Dir   Width  Meaning
-=========================  ====  =====  ===================================================
-``i_clk``                  in    1      491.52 MHz clock
-``i_rst_n``                in    1      synchronous reset, active low, also ARESETn of both AXI interfaces
-``i_axil_*``, ``o_axil_*`` both         AXI4-Lite slave, 12-bit byte address, 32-bit data
-``o_axi_*``, ``i_axi_*``   both         AXI4 master, 40-bit address, 128-bit data, 2-bit ID
-``i_frame_pulse``          in    1      one-cycle strobe every 10 ms from the timing source
-``o_dac_valid``            out   1      all four DAC ports carry a sample in this cycle
-``o_dac_iq[a]``            out   32     antenna a sample, I in [15:0], Q in [31:16], s2.13
-``o_irq``                  out   1      level interrupt
-=========================  ====  =====  ===================================================
+============================  ====  =====  =============================================================
+Port                          Dir   Width  Meaning
+============================  ====  =====  =============================================================
+``i_clk``                     in    1      491.52 MHz clock
+``i_rst_n``                   in    1      synchronous reset, active low, also ARESETn of both AXI interfaces
+``i_axil_*``, ``o_axil_*``    both         AXI4-Lite slave, 12-bit byte address, 32-bit data
+``o_axi_*``, ``i_axi_*``      both         AXI4 master, 40-bit address, 128-bit data, 2-bit ID
+``i_frame_pulse``             in    1      one-cycle strobe every 10 ms from the timing source
+``o_dac_valid``               out   1      all four DAC ports carry a sample in this cycle
+``o_dac_iq[a]``               out   32     antenna a sample, I in [15:0], Q in [31:16], s2.13
+``o_irq``                     out   1      level interrupt
+============================  ====  =====  =============================================================
 
 The AXI4-Lite channels carry the usual signals (AW: valid, ready, addr, prot;
 W: valid, ready, data, strb; B: valid, ready, resp; AR: valid, ready, addr,
@@ -95,48 +95,21 @@ Registers
 
 .. include:: interface/registers.rst
 
-Descriptor rings and DDR formats
---------------------------------
-
 .. include:: interface/dma.rst
-
-Grid store and bin mapping
---------------------------
 
 .. include:: interface/grid.rst
 
-IFFT
-----
+.. include:: interface/sched.rst
 
 .. include:: interface/fft.rst
 
-Job scheduling
---------------
-
-.. include:: interface/sched.rst
-
-Cyclic prefix, windowing and gating
------------------------------------
-
 .. include:: interface/cpw.rst
-
-Interpolation
--------------
 
 .. include:: interface/duc.rst
 
-Mixer, gain, carrier sum and antenna delay
-------------------------------------------
-
 .. include:: interface/mix.rst
 
-Peak cancellation
------------------
-
 .. include:: interface/cfr.rst
-
-DAC ports and meters
---------------------
 
 .. include:: interface/dac.rst
 

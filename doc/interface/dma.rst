@@ -11,40 +11,39 @@ descriptor. Software fills descriptors and grids in DDR and rings a doorbell
 Ports
 ~~~~~
 
-=========================  ====  =======  ============================================================
-Port                       Dir   Width    Meaning
-=========================  ====  =======  ============================================================
-``i_out_time``             in    32       output time, compared modulo 2^32
-``o_axi_ar*``, ``i_axi_r*``  --  --       AXI4 read channels, 128-bit data, 40-bit address
-``o_axi_aw*``, ``o_axi_w*``,  --  --      AXI4 write channels, status writes only
-``i_axi_b*``
-``i_ring_cfg``             in    2 x 51   ``ring_cfg_t`` per carrier: base and size
-``i_ring_en``              in    2        enable level per ring
-``i_ring_abort``           in    2        abort pulse per ring
-``i_ring_tail``            in    2 x 10   tail index per ring
-``i_ring_tail_wr``         in    2        doorbell pulse, the new tail is on ``i_ring_tail``
-``o_ring_head``            out   2 x 10   head index per ring
-``o_ring_state``           out   2 x 2    ``ring_state_e`` per ring
-``i_desc_lead``            in    17       DESC_LEAD in cycles
-``i_flush``                in    1        relock flush pulse
-``o_busy``                 out   1        reads, writes, descriptors or symbols pending
-``i_sym_valid``            in    1        ``dma_sym_t`` offered
-``i_sym``                  in    --       symbol: carrier, seq, tag, CP type, RB count, start T
-``o_sym_ready``            out   1        symbol accepted when high together with valid
-``o_desc_res_valid``       out   1        one-cycle result pulse
-``o_desc_res``             out   --       ``desc_res_t``: carrier, seq, ok, first RB, RB count
-``o_grid_done_valid``      out   1        the job's last grid beat was taken by the grid store
-``o_grid_done``            out   5        ``job_id_t``
-``o_grid_err_valid``       out   1        a read error ended the job's grid fetch
-``o_grid_err``             out   5        ``job_id_t``
-``i_job_zero_valid``       in    1        ``job_zero_t`` offered (always taken)
-``i_job_zero``             in    7        job id and ``zero_reason_e``
-``o_grid_wvalid``          out   1        grid beat offered
-``o_grid_wbeat``           out   --       ``grid_beat_t``: slot, RB, beat 0 to 2, 128-bit data
-``i_grid_wready``          in    1        grid store takes the beat
-``i_slot_free``            in    8        the grid store has finished reading that slot
-``o_evt``                  out   13       ``evt_t``: late_desc, invalid_desc, missing_desc, bus_err
-=========================  ====  =======  ============================================================
+=============================  ====  =======  ============================================================
+Port                           Dir   Width    Meaning
+=============================  ====  =======  ============================================================
+``i_out_time``                 in    32       output time, compared modulo 2^32
+``o_axi_ar*``, ``i_axi_r*``    both  --       AXI4 read channels, 128-bit data, 40-bit address
+``o_axi_aw*``, ``i_axi_b*``    both  --       AXI4 write channels (with ``o_axi_w*``), status writes only
+``i_ring_cfg``                 in    2 x 51   ``ring_cfg_t`` per carrier: base and size
+``i_ring_en``                  in    2        enable level per ring
+``i_ring_abort``               in    2        abort pulse per ring
+``i_ring_tail``                in    2 x 10   tail index per ring
+``i_ring_tail_wr``             in    2        doorbell pulse, the new tail is on ``i_ring_tail``
+``o_ring_head``                out   2 x 10   head index per ring
+``o_ring_state``               out   2 x 2    ``ring_state_e`` per ring
+``i_desc_lead``                in    17       DESC_LEAD in cycles
+``i_flush``                    in    1        relock flush pulse
+``o_busy``                     out   1        reads, writes, descriptors or symbols pending
+``i_sym_valid``                in    1        ``dma_sym_t`` offered
+``i_sym``                      in    --       symbol: carrier, seq, tag, CP type, RB count, start T
+``o_sym_ready``                out   1        symbol accepted when high together with valid
+``o_desc_res_valid``           out   1        one-cycle result pulse
+``o_desc_res``                 out   --       ``desc_res_t``: carrier, seq, ok, first RB, RB count
+``o_grid_done_valid``          out   1        the job's last grid beat was taken by the grid store
+``o_grid_done``                out   5        ``job_id_t``
+``o_grid_err_valid``           out   1        a read error ended the job's grid fetch
+``o_grid_err``                 out   5        ``job_id_t``
+``i_job_zero_valid``           in    1        ``job_zero_t`` offered (always taken)
+``i_job_zero``                 in    7        job id and ``zero_reason_e``
+``o_grid_wvalid``              out   1        grid beat offered
+``o_grid_wbeat``               out   --       ``grid_beat_t``: slot, RB, beat 0 to 2, 128-bit data
+``i_grid_wready``              in    1        grid store takes the beat
+``i_slot_free``                in    8        the grid store has finished reading that slot
+``o_evt``                      out   13       ``evt_t``: late_desc, invalid_desc, missing_desc, bus_err
+=============================  ====  =======  ============================================================
 
 Descriptor ring
 ~~~~~~~~~~~~~~~

@@ -32,13 +32,13 @@ Filters
 Both filters are symmetric half-bands whose taps are integers over 2^18.
 Every second tap is zero, and the centre tap is 2^17 (one half).
 
-=====  ====  ==================================================================
-Filter Taps  Integer list over 2^18
-=====  ====  ==================================================================
-HB1    23    -181, 0, 1002, 0, -3386, 0, 9016, 0, -22407, 0, 81486, 131072,
-             81486, 0, -22407, 0, 9016, 0, -3386, 0, 1002, 0, -181
-HB2    11    2008, 0, -14067, 0, 77601, 131072, 77601, 0, -14067, 0, 2008
-=====  ====  ==================================================================
+======  ====  ==================================================================
+Filter  Taps  Integer list over 2^18
+======  ====  ==================================================================
+HB1     23    -181, 0, 1002, 0, -3386, 0, 9016, 0, -22407, 0, 81486, 131072,
+              81486, 0, -22407, 0, 9016, 0, -3386, 0, 1002, 0, -181
+HB2     11    2008, 0, -14067, 0, 77601, 131072, 77601, 0, -14067, 0, 2008
+======  ====  ==================================================================
 
 =====================  ======================  ======================
 Figure                 HB1 (at 61.44 Msps)     HB2 (at 122.88 Msps)
