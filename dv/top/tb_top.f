@@ -1,0 +1,5 @@
+-f rtl/tba_sim.f
++incdir+dv/top
+dv/top/tba_tb_if.sv
+dv/top/tba_env_pkg.sv
+dv/top/tb_top.sv

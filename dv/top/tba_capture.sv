@@ -1,0 +1,84 @@
+class tba_capture;
+  static function void write_bank(int fd, tba_cfg b);
+    $fdisplay(fd, "tdd_pattern %0d", b.tdd_word());
+    $fdisplay(fd, "dwpts_norm %0d", b.dwpts_norm);
+    $fdisplay(fd, "dwpts_ext %0d", b.dwpts_ext);
+    $fdisplay(fd, "ant_delay %0d %0d %0d %0d", b.ant_delay[0], b.ant_delay[1], b.ant_delay[2], b.ant_delay[3]);
+    $fdisplay(fd, "cfr_bypass %0d", b.cfr_bypass);
+    $fdisplay(fd, "cfr_thresh %0d %0d", b.cfr_thresh[0], b.cfr_thresh[1]);
+    $fdisplay(fd, "cfr_pulse_len %0d", b.cfr_pulse_len);
+    $fwrite(fd, "cfr_pulse");
+    foreach (b.pulse[i]) $fwrite(fd, " %0d %0d", $signed(b.pulse[i][15:0]), $signed(b.pulse[i][31:16]));
+    $fwrite(fd, "\n");
+    for (int c = 0; c < 2; c++) begin
+      $fdisplay(fd, "car%0d_enable %0d", c, b.car_en[c]);
+      $fdisplay(fd, "car%0d_n_rb %0d", c, b.n_rb[c]);
+      $fdisplay(fd, "car%0d_cp_mask %0d", c, b.cp_mask[c]);
+      $fdisplay(fd, "car%0d_fft_shift %0d", c, b.fft_shift[c]);
+      $fdisplay(fd, "car%0d_win_len %0d", c, b.win_len[c]);
+      $fwrite(fd, "car%0d_win", c);
+      for (int i = 0; i < 64; i++) $fwrite(fd, " %0d", b.win[c][i]);
+      $fwrite(fd, "\n");
+      $fdisplay(fd, "car%0d_nco_freq %0d", c, b.nco[c]);
+      $fdisplay(fd, "car%0d_gain %0d %0d %0d %0d", c, b.gain[c], b.gain[2+c], b.gain[4+c], b.gain[6+c]);
+    end
+  endfunction
+
+  // config.txt, symbols.txt and dac.txt, cycles counted from the locking pulse
+  static function int write(string dir, tba_ref_model model, tba_dac_monitor mon, longint from, longint to);
+    int fd;
+    int first = mon.first_at(from);
+    int last = mon.first_at(to);
+    longint end_cycle = (last > first) ? mon.cyc_q[last-1] : from;
+
+    fd = $fopen({dir, "/config.txt"}, "w");
+    if (fd == 0) begin
+      $error("[capture] cannot write %s", dir);
+      return 1;
+    end
+    $fdisplay(fd, "advance %0d", model.banks[0].advance);
+    $fdisplay(fd, "sfn_init %0d", model.banks[0].sfn_init);
+    $fdisplay(fd, "pulse_cycle 0");
+    write_bank(fd, model.banks[0]);
+    for (int f = 1; f < model.banks.size(); f++) begin
+      $fdisplay(fd, "bank %0d", f);
+      write_bank(fd, model.banks[f]);
+    end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/symbols.txt"}, "w");
+    for (int c = 0; c < 2; c++)
+      for (int k = 0; k < model.syms[c].size(); k++) begin
+        tba_sym s = model.syms[c][k];
+        if (!s.tx) continue;
+        for (int a = 0; a < 4; a++) begin
+          longint st = model.dac_start(s, a);
+          bit zero = s.zero_ant[a] || s.desc == null;
+          if (st >= end_cycle) continue;
+          $fdisplay(fd, "SYM %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", c, a, s.sfn, s.sf, s.sym,
+                    st - model.p, s.cp_len, s.gate_len, s.last_tx, zero);
+          if (!zero) begin
+            int g[$];
+            model.grid_of(s, a, g);
+            $fwrite(fd, "GRID");
+            foreach (g[i]) begin
+              if (i % 24 == 0) $fwrite(fd, "\n");
+              $fwrite(fd, " %0d", g[i]);
+            end
+            $fwrite(fd, "\n");
+          end
+        end
+      end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/dac.txt"}, "w");
+    for (int i = first; i < last; i++) begin
+      bit [127:0] v = mon.iq_q[i];
+      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", mon.cyc_q[i] - model.p,
+                $signed(v[15:0]), $signed(v[31:16]), $signed(v[47:32]), $signed(v[63:48]),
+                $signed(v[79:64]), $signed(v[95:80]), $signed(v[111:96]), $signed(v[127:112]));
+    end
+    $fclose(fd);
+    return 0;
+  endfunction
+endclass

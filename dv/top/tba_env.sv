@@ -1,0 +1,241 @@
+class tba_env;
+  virtual tba_ctl_if  ctl;
+  tba_ddr_model       ddr;
+  tba_axil_driver     bus;
+  tba_pulse_model     pulse;
+  tba_dac_monitor     mon;
+  tba_sw_model        sw;
+  tba_ref_model       model;
+  tba_scoreboard      sb;
+  string              capture_dir;
+  int                 n_errors;
+  int                 ant_mode[4] = '{0, 0, 0, 0};
+  bit                 full_range = 1;  // descriptors cover the carrier's whole RB range
+  bit                 end_at_middle;   // RB ranges end at RB N / 2, which spans DC for odd N
+  int                 n_valid_in_reset;
+
+  function new(virtual tba_ctl_if ctl, virtual tba_axil_if axil, virtual tba_axi_if axi);
+    this.ctl = ctl;
+    ddr = new(axi, ctl);
+    bus = new(axil, ctl);
+    pulse = new(ctl);
+    mon = new(ctl);
+    sw = new(bus, ddr, ctl);
+    model = new();
+    sb = new(model, mon);
+    if (!$value$plusargs("capture_dir=%s", capture_dir)) capture_dir = "";
+  endfunction
+
+  function void error(string msg);
+    n_errors++;
+    $error("[env] cycle %0d: %s", ctl.cycle, msg);
+  endfunction
+
+  task start();
+    ctl.rst_n <= 1'b0;
+    bus.idle();
+    fork
+      ddr.run();
+      pulse.run();
+      mon.run();
+      watch_reset();
+    join_none
+  endtask
+
+  // no DAC valid during reset and none before the block locks again
+  task watch_reset();
+    int in_reset = 0;
+    forever begin
+      @(posedge ctl.clk);
+      in_reset = (ctl.rst_n !== 1'b1) ? in_reset + 1 : 0;
+      if (in_reset > 1 && ctl.dac_valid !== 1'b0) n_valid_in_reset++;
+    end
+  endtask
+
+  task reset(int cycles = 16);
+    @(negedge ctl.clk);
+    ctl.rst_n <= 1'b0;
+    repeat (cycles) @(negedge ctl.clk);
+    ctl.rst_n <= 1'b1;
+  endtask
+
+  // Reset, then a read of REG_ID issued in the first cycle after reset
+  task reset_and_access(int cycles = 16);
+    bit [31:0] id;
+    bit        ar_done;
+    longint    start;
+    bus.lock();
+    @(negedge ctl.clk);
+    ctl.rst_n <= 1'b0;
+    repeat (cycles) @(negedge ctl.clk);
+    ctl.rst_n <= 1'b1;
+    bus.vif.arvalid <= 1'b1;
+    bus.vif.araddr <= tba_pkg::REG_ID;
+    bus.vif.rready <= 1'b1;
+    start = ctl.cycle;
+    forever begin
+      @(posedge ctl.clk);
+      if (ctl.cycle - start > bus.timeout)
+        $fatal(1, "[env] REG_ID read after reset not answered (arready %b rvalid %b)", bus.vif.arready,
+               bus.vif.rvalid);
+      if (bus.vif.rvalid && bus.vif.rready) begin
+        id = bus.vif.rdata;
+        break;
+      end
+      ar_done = bus.vif.arvalid && bus.vif.arready;
+      @(negedge ctl.clk);
+      if (ar_done) bus.vif.arvalid <= 1'b0;
+    end
+    @(negedge ctl.clk);
+    bus.idle();
+    bus.busy = 0;
+    if (id != tba_pkg::BLOCK_ID) error($sformatf("REG_ID read in the first cycle after reset gave %h", id));
+    else $display("[env] REG_ID read in the first cycle after reset: %h", id);
+  endtask
+
+  task wait_until(longint cycle);
+    while (ctl.cycle < cycle) @(negedge ctl.clk);
+  endtask
+
+  // Builds the model for a lock at cycle p and posts every descriptor up to the horizon
+  task plan(tba_cfg cfg, longint p, longint horizon, tba_cfg later = null);
+    model.banks.delete();
+    model.banks.push_back(cfg);
+    if (later != null) model.banks.push_back(later);
+    model.p = p;
+    model.build(horizon);
+    if (watchdog_at < horizon + 300000) watchdog_at = horizon + 300000;
+  endtask
+
+  function tba_desc desc_for(tba_sym s);
+    int first = 0;
+    int count = s.n_rb;
+    if (end_at_middle) begin
+      count = s.n_rb / 2 + 1 - $urandom_range(s.n_rb / 2);
+      first = s.n_rb / 2 + 1 - count;
+    end else if (!full_range) begin
+      count = $urandom_range(s.n_rb, 1);
+      first = $urandom_range(s.n_rb - count, 0);
+    end
+    return sw.make_desc(s, first, count, ant_mode);
+  endfunction
+
+  // Posts descriptors of carrier c in ring order; hold marks symbols whose
+  // doorbell the test rings itself
+  task post_all(int c, longint horizon);
+    for (int i = 0; i < model.syms[c].size(); i++) begin
+      tba_sym s = model.syms[c][i];
+      if (sw.stop) return;
+      if (!s.tx || s.start >= horizon) continue;
+      sw.post(desc_for(s));
+    end
+  endtask
+
+  task read_counters(output bit [31:0] v[13]);
+    for (int i = 0; i < 13; i++) bus.rd(tba_pkg::REG_CNT_BASE + 12'(4 * i), v[i]);
+  endtask
+
+  // Counters, descriptor status, DAC samples and capture for one epoch
+  task finish(longint from, longint to, bit check_counters = 1, int cnt_offset[13] = '{default: 0});
+    bit [31:0] v[13];
+    string names[13] = '{"missing_desc", "late_desc", "invalid_desc", "grid_late", "bus_err",
+                         "late_sym", "pulse_err", "cfr_skip", "sat_fft", "sat_duc", "sat_mix",
+                         "sat_cfr", "sat_dac"};
+    for (int c = 0; c < 2; c++) model.match(sw.descs[c], c);
+    read_counters(v);
+    for (int i = 0; i < 13; i++) begin
+      int exp = model.cnt[i] + cnt_offset[i];
+      $display("[env] counter %s %0d (model %0d)", names[i], v[i], i <= 6 ? exp : -1);
+      if (check_counters && i <= 6 && v[i] != exp)
+        error($sformatf("counter %s is %0d, model says %0d", names[i], v[i], exp));
+    end
+    check_status(to);
+    check_regs();
+    sb.check(from, to);
+    sb.report();
+    if (capture_dir != "") n_errors += tba_capture::write(capture_dir, model, mon, from, to);
+  endtask
+
+  task check_regs();
+    bit [31:0] v;
+    bus.rd(tba_pkg::REG_ID, v);
+    if (v != tba_pkg::BLOCK_ID) error($sformatf("REG_ID %h", v));
+    bus.rd(tba_pkg::REG_STATUS, v);
+    if (v[1:0] != 2'b01) error($sformatf("REG_STATUS %h, expected locked and no commit pending", v));
+  endtask
+
+  task check_status(longint to);
+    int n = 0;
+    for (int c = 0; c < 2; c++)
+      for (int i = 0; i < sw.descs[c].size(); i++) begin
+        tba_desc   d = sw.descs[c][i];
+        bit [31:0] st = sw.status_of(d);
+        tba_sym    s = model.find(d);
+        bit        settled;
+        if (!d.used || d.exp_code == 0) continue;
+        settled = (d.exp_code == tba_pkg::DSTAT_DONE) ?
+                  (s.start - tba_pkg::L_OUT - tba_pkg::GRID_LEAD + 4000 < to) :
+                  (d.visible + 20000 < to);
+        if (!settled) continue;
+        n++;
+        if (d.wr_err) begin
+          if (st != 32'd0) error($sformatf("descriptor car %0d ring %0d: status %h although its write failed", c, d.ring_idx, st));
+          continue;
+        end
+        if (st[7:0] != d.exp_code[7:0] || st[31] != 1'b1 || st[30:12] != '0 ||
+            ((d.exp_code == tba_pkg::DSTAT_DONE || d.exp_code == tba_pkg::DSTAT_BUS_ERR) && st[11:8] != d.exp_ants))
+          error($sformatf("descriptor car %0d ring %0d (sfn %0d sf %0d sym %0d): status %h, expected code %0d antennas %b",
+                          c, d.ring_idx, d.sfn, d.sf, d.sym, st, d.exp_code, d.exp_ants));
+      end
+    $display("[env] descriptor status words checked: %0d", n);
+  endtask
+
+  // Cover points reached by this run, one line each
+  function void cover_points();
+    tba_cfg b = model.banks[0];
+    bit     seen[string];
+    for (int c = 0; c < 2; c++) begin
+      if (!b.car_en[c]) continue;
+      seen[$sformatf("rb_count %0d", b.n_rb[c])] = 1;
+      seen[$sformatf("window_length %0d", b.win_len[c])] = 1;
+      for (int i = 0; i < model.syms[c].size(); i++) begin
+        tba_sym s = model.syms[c][i];
+        if (!s.tx || s.start >= model.horizon) continue;
+        seen[s.cp_ext ? "cp_type extended" : "cp_type normal"] = 1;
+        if (i > 0 && model.syms[c][i-1].cp_ext != s.cp_ext && s.win_len > 0)
+          seen[s.cp_ext ? "cp_change normal_to_extended" : "cp_change extended_to_normal"] = 1;
+        if (b.sf_kind(s.sf) == 1)
+          seen[$sformatf("tdd dwpts_%0d", s.cp_ext ? b.dwpts_ext : b.dwpts_norm)] = 1;
+        if (s.last_tx && s.gate_len < s.cp_len + 2048) seen["ramp_down dwpts_end"] = 1;
+        if (s.why != "") seen[{"zero_symbols ", s.why}] = 1;
+      end
+      foreach (sw.descs[c][i]) begin
+        tba_sym t = model.find(sw.descs[c][i]);
+        if (t == null || sw.descs[c][i].visible < 0) continue;
+        if (sw.descs[c][i].visible == t.deadline) seen["descriptor_timing at_deadline"] = 1;
+        if (sw.descs[c][i].visible == t.deadline + 1) seen["descriptor_timing one_cycle_late"] = 1;
+      end
+    end
+    if (b.car_en[0] && b.car_en[1] && b.cp_mask[0] != b.cp_mask[1]) seen["cp_type carriers_differ"] = 1;
+    if (b.tdd_word() == 0) seen["tdd fdd"] = 1;
+    if (ddr.max_reads == 8) seen["axi eight_reads_in_flight"] = 1;
+    if (ddr.lat_max >= 983) seen["axi latency_2us"] = 1;
+    seen[b.cfr_bypass == 2'b11 ? "cfr off" : "cfr on"] = 1;
+    foreach (b.ant_delay[a]) if (b.ant_delay[a] == 0 || b.ant_delay[a] == 63)
+      seen[$sformatf("antenna_delay %0d", b.ant_delay[a])] = 1;
+    foreach (seen[k]) $display("COVER %s", k);
+  endfunction
+
+  function void summary(string test);
+    int total = n_errors + sb.n_errors + ddr.n_errors + bus.n_errors + tb_errors + mon.n_unknown;
+    $display("[env] DDR: %0d read bursts, %0d beats, %0d status writes, at most %0d reads and %0d writes in flight",
+             ddr.n_ar, ddr.n_r_beats, ddr.n_aw, ddr.max_reads, ddr.max_writes);
+    if (n_valid_in_reset != 0) begin
+      $error("[env] DAC valid high in %0d reset cycles", n_valid_in_reset);
+      total++;
+    end
+    if (total == 0) cover_points();
+    if (total == 0) $display("RESULT: PASS %s", test);
+    else $error("RESULT: FAIL %s with %0d errors", test, total);
+  endfunction
+endclass

@@ -1,0 +1,16 @@
+package tba_env_pkg;
+  int     tb_errors;              // errors found by the checkers in tb_top
+  longint watchdog_at = 400_000;  // cycle limit of the run
+
+  `include "tba_cfg.sv"
+  `include "tba_ddr_model.sv"
+  `include "tba_axil_driver.sv"
+  `include "tba_pulse_model.sv"
+  `include "tba_dac_monitor.sv"
+  `include "tba_ref_model.sv"
+  `include "tba_sw_model.sv"
+  `include "tba_scoreboard.sv"
+  `include "tba_capture.sv"
+  `include "tba_env.sv"
+  `include "tba_tests.sv"
+endpackage
