@@ -24,7 +24,7 @@ module tba_mix
   localparam int unsigned SUM_W = 40;
   localparam int unsigned OUT_SHIFT = 19;  // 2^-32 to 2^-13
   localparam int unsigned ROUND_W = SUM_W - OUT_SHIFT;
-  localparam int unsigned PIPE_LAT = NCO_LAT + 7;
+  localparam int unsigned PIPE_LAT = NCO_LAT + 6;  // tag stages up to the rounding stage
 
   typedef struct packed {
     logic             valid;
