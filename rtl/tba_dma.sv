@@ -126,6 +126,8 @@ module tba_dma
   logic        [     N_CAR-1:0]                            ring_busy;
   ring_state_e [     N_CAR-1:0]                            ring_state;
   logic                                                    sym_ready_r;
+  logic                                                    drain_r;
+  logic                                                    work_busy;
 
   // descriptor beat toward the rings
   logic                                                    df_car;
@@ -155,6 +157,7 @@ module tba_dma
         .i_en(i_ring_en[c]),
         .i_abort(i_ring_abort[c]),
         .i_flush(i_flush),
+        .i_hold(i_flush || drain_r),
         .i_tail(i_ring_tail[c]),
         .i_tail_wr(i_ring_tail_wr[c]),
         .o_head(o_ring_head[c]),
@@ -366,7 +369,9 @@ module tba_dma
     end
   end
 
-  assign o_axi_arvalid = arvalid_r;
+  // AXI valid and ready outputs are gated with the reset so that they are low in its first
+  // cycle too, before the registers have seen a reset edge.
+  assign o_axi_arvalid = arvalid_r && i_rst_n;
   assign o_axi_araddr  = araddr_r;
   assign o_axi_arlen   = arlen_r;
   assign o_axi_arsize  = AXI_SIZE_16B;
@@ -411,7 +416,7 @@ module tba_dma
   // RREADY looks at RID so that a descriptor beat is taken while the grid path is full.
   logic rready_en_r;
 
-  assign o_axi_rready = rready_en_r && ((i_axi_rid == AXI_ID_DESC) || grid_room);
+  assign o_axi_rready = rready_en_r && i_rst_n && ((i_axi_rid == AXI_ID_DESC) || grid_room);
   assign rfire        = i_axi_rvalid && o_axi_rready;
   assign rfire_grid   = rfire && (i_axi_rid != AXI_ID_DESC);
 
@@ -506,9 +511,24 @@ module tba_dma
 
   assign o_evt = evt_r;
 
-  assign o_busy = (|ring_busy) || grid_busy || wr_busy || (rd_total_r != '0) || arvalid_r ||
-                  r_valid_r || res_out_valid_r || (cnt_late_r != '0) || (cnt_invalid_r != '0) ||
-                  (cnt_missing_r != '0) || (cnt_bus_r != '0);
+  // FLUSH DRAIN
+  // Busy covers only the drain of the work in flight at a flush. Ring restarts wait for its
+  // end, so a ring enabled early cannot keep the flush from ending.
+  assign work_busy = (|ring_busy) || grid_busy || wr_busy || (rd_total_r != '0) || arvalid_r ||
+                     r_valid_r || res_out_valid_r || (cnt_late_r != '0) ||
+                     (cnt_invalid_r != '0) || (cnt_missing_r != '0) || (cnt_bus_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= 1'b0;
+    end else if (i_flush) begin
+      drain_r <= 1'b1;
+    end else if (!work_busy) begin
+      drain_r <= 1'b0;
+    end
+  end
+
+  assign o_busy = drain_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -538,6 +558,11 @@ module tba_dma
   a_desc_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_desc |-> df_cnt_r != '0)
   else $error("tba_dma: descriptor data with no descriptor read in flight");
+
+  a_hold_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   drain_r |-> (ring_state[0] != RING_RUNNING) && (ring_state[1] != RING_RUNNING))
+  else $error("tba_dma: ring running during a flush drain");
 
   a_evt_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cnt_bus_r < 4'd12)

@@ -15,6 +15,7 @@ module tba_dma_ring
     input  logic                         i_en,
     input  logic                         i_abort,
     input  logic                         i_flush,
+    input  logic                         i_hold,      // flush drain: restarts wait
     input  logic        [RING_IDX_W-1:0] i_tail,
     input  logic                         i_tail_wr,
     output logic        [RING_IDX_W-1:0] o_head,
@@ -114,7 +115,7 @@ module tba_dma_ring
   // Abort, flush and a dropped enable all stop a running ring.
   assign kill = (state_r == RING_RUNNING) && (i_abort || i_flush || !i_en);
   assign restart = (state_r == RING_IDLE) && i_en && (!en_r || restart_pend_r) && !i_abort &&
-                   !i_flush;
+                   !i_flush && !i_hold;
 
   // ENTRIES
   entry_state_e [N_ENTRY-1:0]              e_state_r;
@@ -597,7 +598,7 @@ module tba_dma_ring
       tail_n_r       <= '0;
     end else begin
       en_r <= i_en;
-      if (i_en && !en_r && state_r == RING_ABORTING) restart_pend_r <= 1'b1;
+      if (i_en && !en_r && (state_r == RING_ABORTING || i_hold)) restart_pend_r <= 1'b1;
       else if (!i_en || restart) restart_pend_r <= 1'b0;
 
       case (state_r)

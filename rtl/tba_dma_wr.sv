@@ -85,7 +85,8 @@ module tba_dma_wr
     end
   end
 
-  assign o_axi_awvalid = aw_pend_r;
+  // Valid and ready outputs are gated with the reset to be low in its first cycle too.
+  assign o_axi_awvalid = aw_pend_r && i_rst_n;
   assign o_axi_awaddr  = awaddr_r;
   assign o_axi_awlen   = 8'd0;
   assign o_axi_awsize  = AXI_SIZE_16B;
@@ -93,7 +94,7 @@ module tba_dma_wr
   assign o_axi_awid    = AXI_ID_STATUS;
   assign o_axi_awcache = AXI_CACHE_RD;
   assign o_axi_awprot  = 3'd0;
-  assign o_axi_wvalid  = w_pend_r;
+  assign o_axi_wvalid  = w_pend_r && i_rst_n;
   assign o_axi_wdata   = {96'd0, wword_r};
   assign o_axi_wstrb   = STATUS_STRB;
   assign o_axi_wlast   = 1'b1;
@@ -106,7 +107,7 @@ module tba_dma_wr
   logic                                   bready_r;
   logic                                   bfire;
 
-  assign bfire = i_axi_bvalid && bready_r;
+  assign bfire = i_axi_bvalid && o_axi_bready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -148,7 +149,7 @@ module tba_dma_wr
     if (bfire) done_entry_r <= tag_entry_r[tag_rd_r];
   end
 
-  assign o_axi_bready  = bready_r;
+  assign o_axi_bready  = bready_r && i_rst_n;
   assign o_done        = done_r;
   assign o_done_entry  = done_entry_r;
   assign o_evt_bus_err = evt_r;

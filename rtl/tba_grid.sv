@@ -33,6 +33,7 @@ module tba_grid
   logic [SLOT_ADDR_W-1:0] rd_addr;
   logic [GRID_WORD_W-1:0] ram_rdata;
   logic                   rd_busy;
+  logic [   N_STREAM-1:0] wr_pend;
 
   // WRITE PATH
   tba_grid_comp u_comp (
@@ -45,6 +46,7 @@ module tba_grid
       .o_word_addr (word_addr),
       .o_word      (word),
       .i_word_ack  (word_ack),
+      .o_pend_slots(wr_pend),
       .o_busy      (comp_busy)
   );
 
@@ -58,6 +60,7 @@ module tba_grid
       .o_rd_en          (rd_en),
       .o_rd_addr        (rd_addr),
       .i_rd_data        (ram_rdata),
+      .i_wr_pend        (wr_pend),
       .o_bin_valid      (o_bin_valid),
       .o_bin            (o_bin),
       .o_bin_sop        (o_bin_sop),
@@ -101,6 +104,12 @@ module tba_grid
       word_addr
   ))
   else $error("tba_grid: pending word dropped");
+
+  // a read never overtakes a word of the same RB waiting to be written
+  a_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(rd_en && word_valid && (rd_addr == word_addr)))
+  else $error("tba_grid: RB read before its word was written");
 
   a_no_read_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_en |=> !rd_en)

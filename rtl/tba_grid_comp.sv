@@ -15,7 +15,8 @@ module tba_grid_comp
     output logic [GRID_WORD_W-1:0] o_word,
     input  logic                   i_word_ack,
 
-    output logic o_busy
+    output logic [N_STREAM-1:0] o_pend_slots,
+    output logic                o_busy
 );
 
   localparam int unsigned VALS = 8;  // I and Q of four REs per beat
@@ -141,6 +142,7 @@ module tba_grid_comp
   logic [            2:0][AXI_DATA_W-1:0] rb_data_r;
   logic [      EXP_W-1:0]                 rb_exp_r;
   logic [SLOT_ADDR_W-1:0]                 rb_addr_r;
+  logic [   STREAM_W-1:0]                 rb_slot_r;
   logic [            1:0]                 lane_cnt_r;
   logic                                   lane_busy_r;
 
@@ -162,6 +164,7 @@ module tba_grid_comp
       rb_data_r <= {s1_beat_r.data, hold_r[1], hold_r[0]};
       rb_exp_r  <= pick_exp(acc_mask_r & s1_mask_r);
       rb_addr_r <= slot_base(run_slot_r) + SLOT_ADDR_W'(run_rb_r);
+      rb_slot_r <= run_slot_r;
     end
   end
 
@@ -171,6 +174,7 @@ module tba_grid_comp
   logic                   l1_lane_r;
   logic [      EXP_W-1:0] l1_exp_r;
   logic [SLOT_ADDR_W-1:0] l1_addr_r;
+  logic [   STREAM_W-1:0] l1_slot_r;
   sum_t [       VALS-1:0] l1_sum_r;
   sum_t                   round_add;
 
@@ -200,6 +204,7 @@ module tba_grid_comp
       l1_lane_r <= lane_cnt_r[0];
       l1_exp_r  <= rb_exp_r;
       l1_addr_r <= rb_addr_r;
+      l1_slot_r <= rb_slot_r;
       for (int unsigned j = 0; j < VALS; j++) begin
         l1_sum_r[j] <= sum_t'(val_t'(lane_data[16*j+:16])) + round_add;
       end
@@ -271,7 +276,17 @@ module tba_grid_comp
   assign o_word_valid = (fifo_cnt_r != 2'd0);
   assign o_word       = fifo_word_r[fifo_rd_ptr_r];
   assign o_word_addr  = fifo_addr_r[fifo_rd_ptr_r];
-  assign o_wready     = wready_r;
+  // Gated with the reset so that ready is low in the first reset cycle too.
+  assign o_wready     = wready_r && i_rst_n;
+  // SLOTS WITH WORDS STILL AHEAD OF THE FIFO
+  always_comb begin
+    o_pend_slots = '0;
+    if (in_valid_r) o_pend_slots[in_beat_r.slot] = 1'b1;
+    if (s1_valid_r) o_pend_slots[s1_beat_r.slot] = 1'b1;
+    if (lane_busy_r) o_pend_slots[rb_slot_r] = 1'b1;
+    if (l1_valid_r) o_pend_slots[l1_slot_r] = 1'b1;
+  end
+
   assign o_busy       = in_valid_r || s1_valid_r || lane_busy_r || l1_valid_r || o_word_valid;
 
   // ASSERTIONS

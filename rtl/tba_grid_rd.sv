@@ -13,6 +13,7 @@ module tba_grid_rd
     output logic                   o_rd_en,
     output logic [SLOT_ADDR_W-1:0] o_rd_addr,
     input  logic [GRID_WORD_W-1:0] i_rd_data,
+    input  logic [   N_STREAM-1:0] i_wr_pend,
 
     output logic                     o_bin_valid,
     output cplx16_t                  o_bin,
@@ -95,7 +96,9 @@ module tba_grid_rd
   logic                 read_now;
 
   assign last_bin = active_r && (bin_r == NFFT_W'(NFFT - 1));
-  assign load = q_valid_r && !i_flush && (!active_r || last_bin);
+  // A job whose last RB is still in the compressor would read the slot before that RB lands
+  // (its first read comes two cycles after the load), so the load waits for the slot's words.
+  assign load = q_valid_r && !i_flush && (!active_r || last_bin) && !i_wr_pend[q_job_r.id.stream];
 
   always_comb begin
     if (bin_r == '0) begin

@@ -9,7 +9,8 @@ AXI read channels, the event counters and the result port.
 Module                  Role
 ======================  ================================================================
 ``tba_dma``             AR arbitration and read slot count, R register and demux,
-                        descriptor read FIFO, result arbiter, event counters, busy
+                        descriptor read FIFO, result arbiter, event counters,
+                        flush drain flag and ring restart hold
 ``tba_dma_ring``        one carrier: ring pointers and state, two-entry descriptor
                         buffer, matching, per-antenna job state, status request,
                         head retirement
@@ -137,7 +138,8 @@ Test           What it covers
 basic          both carriers, early descriptors, RB counts 6 to 100
 random         late, invalid, malformed, between-symbol and missing descriptors,
                rings of 8 and 5 entries, heavy stalls
-errors         read errors on grid and descriptor bursts, write errors
+errors         read errors on grid and descriptor bursts, write errors; no
+               grid may be late, so an errored job must free its slot alone
 deadline       descriptors made visible exactly at the deadline (served) and
                one cycle later (late and missing); carrier 1's descriptor read
                goes out while seven grid reads of carrier 0 are in flight
@@ -145,18 +147,25 @@ reuse          rings of 2 and 3 entries, 1 to 4 RBs, buffers reused at once
 abort          abort with three grid bursts in flight, drain, restart; abort
                with an open symbol (ok = 0, no event); abort with a descriptor
                read in flight and an enable edge while aborting
+abort_nozero   the abort test with no job zeros from the scheduler stand-in:
+               a stopped ring must free its slots by itself, no grid late
 flush          relock flush with a fetched, unmatched descriptor (status
                aborted), rings idle, fresh start with new tags
+flush_early    enable edge and new descriptors right after the flush: no ring
+               runs while ``o_busy`` is high, the drain ends, the rings start
+               in the cycle after it and serve the new symbols
 gridlate       DESC_LEAD of 4,000 at full load: late grids with bursts in
                flight, slots released after the drain, next grids correct
-reset          reset with reads in flight, doorbell and symbol right after it
+reset          reset with reads in flight, doorbell and symbol right after it;
+               AXI valid and ready low from the first reset cycle
 full           8 streams of 100 RBs, a symbol every 35,072 cycles per carrier,
                both carriers aligned, random latency up to 983, DESC_LEAD 8,704,
                descriptors visible exactly at the deadline
 full_max       the same with every latency at 983 cycles
 =============  ===================================================================
 
-Every test passes in the simulator and in Verilator on the seeds of
-``tb_dma.tests``. At full load with every latency at 983 cycles, the last
+Every test passes in the simulator on the seeds of ``tb_dma.tests``.
+The testbench waits for quiet on the unit's internal activity flag, since
+``o_busy`` only covers a flush drain. At full load with every latency at 983 cycles, the last
 grid of a symbol is delivered 78 to 126 cycles before its grid deadline
 (seeds 1 to 3), and no grid is late.

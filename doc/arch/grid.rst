@@ -42,6 +42,16 @@ selected (P3), and the mantissas are shifted into s2.13 in the output
 register. A queued job loads in the cycle of the running job's bin 2047, so
 the next bin 0 follows with no gap.
 
+The first RB a job reads is RB N/2 at bin 1, two cycles after the load, and
+a beat needs seven cycles to reach the RAM. When that RB is the last one
+written (a range ending at the RB across DC for odd N) and the job follows
+its last beat at once, the read would overtake the write. The compressor
+therefore reports which slots still have a beat or word ahead of its FIFO,
+and a job of such a slot does not load until they are gone. A word already
+in the FIFO is written in the cycle of the load or the one after it, since
+neither has a read, so it does not hold the load. This costs at most six
+cycles of start latency, and only to a job taken right behind its grid.
+
 Reads always win the RAM port. They come at most once every six cycles (an
 RB with only six bins occurs at the split of an odd N, and at the end of a
 job), and the compressor delivers at most one word every three cycles, so a
@@ -71,6 +81,10 @@ scale values and the directed values 32,703, 32,704, 32,767, -32,768,
 overlaps with the reading of the other slots, so writes run at full rate
 while jobs read. The testbench checks every bin bit for bit, the sop, the job
 record, back-to-back jobs without a gap, the start latency, the slot pulses,
-and ready low under reset. A flush test checks that a queued job is dropped
-and the running one completes. All runs of ``tb_grid.tests`` pass in the
-simulator and in Verilator.
+and ready low under reset, in the first reset cycle too. The bin 0 cycle is
+checked exactly against the latest of a + 6, b + 12 and the previous bin 2047.
+A flush test checks that a queued job is dropped and the running one
+completes. The dc_last test writes ranges ending at RB N/2 (N of 75, 15, 25,
+50, 99 and 6), with the last RB written last and the job offered in the
+cycle after its last beat, either on an idle reader or within 15 cycles of
+the previous job's end. All runs of ``tb_grid.tests`` pass in the simulator.

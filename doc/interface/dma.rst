@@ -26,7 +26,7 @@ Port                           Dir   Width    Meaning
 ``o_ring_state``               out   2 x 2    ``ring_state_e`` per ring
 ``i_desc_lead``                in    17       DESC_LEAD in cycles
 ``i_flush``                    in    1        relock flush pulse
-``o_busy``                     out   1        reads, writes, descriptors or symbols pending
+``o_busy``                     out   1        a flush is draining
 ``i_sym_valid``                in    1        ``dma_sym_t`` offered
 ``i_sym``                      in    --       symbol: carrier, seq, tag, CP type, RB count, start T
 ``o_sym_ready``                out   1        symbol accepted when high together with valid
@@ -95,7 +95,8 @@ Ring states and control
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 - A ring leaves RING_IDLE for RING_RUNNING on a rising edge of
-  ``i_ring_en`` (0 in one cycle, 1 in the next). It starts reading at the
+  ``i_ring_en`` (0 in one cycle, 1 in the next), except during a flush drain
+  (see below). It starts reading at the
   current head, with the tail taken from ``i_ring_tail``. An enable that is
   already high does not restart a ring that went idle; software clears and
   sets it. A rising edge seen while the ring is aborting is kept and restarts
@@ -256,14 +257,23 @@ status aborted written the same way. The rings are idle afterwards and need an
 enable edge. ``tba_sched`` also sends job zeros for the carrier's pending jobs;
 they do not change the outcome.
 
-``i_rst_n`` is ARESETn. With the synchronous reset, every valid and ready
-output is low from the first clock edge with ``i_rst_n`` low until the edge
-after it rises. Symbols, doorbells and zeros presented in the first cycle
-after reset are taken normally once ready is high.
+After a flush, ``o_busy`` is high until the work that was in progress has
+drained: no read or write is in flight, no descriptor is fetched and not
+retired, no symbol is open, no grid job is active, no slot release is pending,
+no ring is aborting and no event is being counted out. It rises in the cycle
+after ``i_flush`` and is low outside a flush. While it is high no ring
+restarts. A rising edge of ``i_ring_en`` seen during the flush or its drain is
+kept and restarts the ring in the cycle after ``o_busy`` falls, if the enable
+is still high. Software may therefore enable the rings and post descriptors
+before the flush has ended, and the new work does not hold the flush.
 
-``o_busy`` is high while any read or write is in flight, any descriptor is
-fetched and not retired, any symbol is open, any grid job is active, a slot
-release is pending, a ring is aborting, or an event is being counted out.
+``i_rst_n`` is ARESETn. The AXI valid and ready outputs (``o_axi_arvalid``,
+``o_axi_rready``, ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready``) are
+low in every cycle with ``i_rst_n`` low, the first one included, because they
+are gated with ``i_rst_n``. The other valid and ready outputs are low from the
+first clock edge with ``i_rst_n`` low until the edge after it rises. Symbols,
+doorbells and zeros presented in the first cycle after reset are taken
+normally once ready is high.
 
 Events
 ~~~~~~

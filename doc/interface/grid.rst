@@ -37,8 +37,9 @@ of a job on it and its ``o_slot_free`` pulse. RBs that are not written keep
 their old words, so a job must name only RBs written since the slot was last
 freed.
 
-The store takes one beat per cycle. ``o_wready`` is registered and low under
-reset; it falls only if two compressed words wait for the RAM, which the read
+The store takes one beat per cycle. ``o_wready`` is registered, gated with
+``i_rst_n`` so that it is low in every reset cycle, the first one included, and
+falls otherwise only if two compressed words wait for the RAM, which the read
 schedule never causes (a read at most every six cycles against a word every
 three).
 
@@ -82,13 +83,16 @@ The job must have first_rb + rb_cnt <= N <= 100.
 Job timing
 ~~~~~~~~~~
 
-- A job taken in cycle a (valid and ready high) while the unit is idle has
-  bin 0 in cycle a + 6. Bins 0 to 2047 follow one per cycle with no gap,
-  ``o_bin_sop`` with bin 0, ``o_bin_job`` valid with every bin.
+- A job may be offered from the cycle after the last beat of its grid was
+  taken. Its bin 0 comes in the latest of these cycles: a + 6 for a job taken
+  in cycle a (valid and ready high), b + 12 when the last beat written into its
+  slot was taken in cycle b, and the cycle after the running job's bin 2047.
+  The b + 12 term holds the job until every RB of its slot has left the
+  compressor, so the first RB read (RB N/2 at bin 1) is never stale. Bins 0
+  to 2047 follow one per cycle with no gap, ``o_bin_sop`` with bin 0,
+  ``o_bin_job`` valid with every bin.
 - One job can wait behind the running one; ``o_job_start_ready`` is low while
-  a job waits. A job taken at least five cycles before the running job's
-  bin 2047 has its bin 0 in the cycle after that bin 2047. A job taken later
-  has bin 0 six cycles after it was taken.
+  a job waits.
 - ``o_slot_free[slot]`` pulses for one cycle three cycles before the job's
   bin 2047, after the last read of the slot. The latency from start to bin 0
   is within GRID_RD_LAT_MAX = 32.

@@ -65,6 +65,7 @@ module tb_dma;
   logic [DESC_LEAD_W-1:0]           desc_lead = DESC_LEAD_W'(DESC_LEAD_DEFAULT);
   logic                             flush = 1'b0;
   logic                             busy;
+  logic                             work_busy;
   logic                             sym_valid = 1'b0;
   dma_sym_t                         sym = '0;
   logic                             sym_ready;
@@ -146,6 +147,9 @@ module tb_dma;
       .i_slot_free      (slot_free),
       .o_evt            (evt)
   );
+
+  // o_busy covers only a flush drain, so quiet is read from the unit's own activity flag
+  assign work_busy = dut.work_busy;
 
   tb_dma_axi ddr (
       .clk    (clk),
@@ -704,6 +708,7 @@ module tb_dma;
   int     ifft_s = -1;
   int     ifft_seq = 0;
   bit     sched_abort[2] = '{0, 0};
+  bit     abort_nozero = 1'b0;
 
   always @(posedge clk) begin
     slot_free <= '0;
@@ -728,7 +733,8 @@ module tb_dma;
               z.id.stream = STREAM_W'(s);
               z.id.seq = SEQ_W'(q);
               z.reason = ZERO_ABORT;
-              zero_q.push_back(z);
+              // with +abort_nozero the jobs are dropped silently: a stopped ring frees its slots
+              if (!abort_nozero) zero_q.push_back(z);
               syms[si].zeroed[a] = 1'b1;
               syms[si].zreason[a] = ZERO_ABORT;
               job_sym[s][q] = -1;
@@ -813,10 +819,12 @@ module tb_dma;
       if (evt.sat_dac || evt.sat_cfr || evt.sat_mix || evt.sat_duc || evt.sat_fft ||
           evt.cfr_skip || evt.pulse_err || evt.late_sym || evt.grid_late)
         fail("event outside the DMA's set");
-    end else if (!rst_prev) begin
-      // synchronous reset: the outputs are reset from the first edge inside reset
-      if (arvalid || rready || awvalid || wvalid || bready || sym_ready || gvalid || res_valid ||
-          done_valid || err_valid)
+    end else begin
+      // AXI valid and ready are low in every reset cycle, the first included
+      if (arvalid || rready || awvalid || wvalid || bready)
+        fail("AXI valid or ready high under reset");
+      // the other handshakes are reset from the first edge inside reset
+      if (!rst_prev && (sym_ready || gvalid || res_valid || done_valid || err_valid))
         fail("handshake signal active under reset");
     end
     rst_prev = rst_n;
@@ -1038,7 +1046,7 @@ module tb_dma;
       foreach (syms[i]) if (!syms[i].res_seen) open = 1;
       for (int c = 0; c < N_CAR; c++) if (post_q[c].size() != 0) open = 1;
       for (int s = 0; s < N_STREAM; s++) for (int q = 0; q < 4; q++) if (job_sym[s][q] >= 0) open = 1;
-      if (!open && !busy && zero_q.size() == 0 && ifft_s < 0) break;
+      if (!open && !busy && !work_busy && zero_q.size() == 0 && ifft_s < 0) break;
       @(posedge clk);
     end
     repeat (50) @(posedge clk);
@@ -1072,6 +1080,7 @@ module tb_dma;
     int dl_arg;
     longint t0;
     if (!$value$plusargs("test=%s", test)) test = "basic";
+    abort_nozero = $test$plusargs("abort_nozero");
     if ($value$plusargs("lat=%d", lat)) ddr.lat_max = lat;
     if ($value$plusargs("nsym=%d", n_sym)) ;
     if ($value$plusargs("desc_lead=%d", dl_arg)) desc_lead = DESC_LEAD_W'(dl_arg);
@@ -1136,8 +1145,8 @@ module tb_dma;
       run_deadline(t0);
     end else if (test == "abort") begin
       run_abort(t0);
-    end else if (test == "flush") begin
-      run_flush(t0);
+    end else if (test == "flush" || test == "flush_early") begin
+      run_flush(t0, test == "flush_early");
     end else if (test == "reset") begin
       run_reset(t0);
     end else begin
@@ -1313,7 +1322,11 @@ module tb_dma;
   endfunction
 
   // RELOCK FLUSH
-  task automatic run_flush(longint t0);
+  int n_old_syms;
+  int n_old_descs[2];
+
+  task automatic run_flush(longint t0, bit early);
+    longint t_flush;
     ddr.lat_min = 400;
     // descriptors posted 5,000 cycles before their symbols arrive sit fetched and unmatched
     early_fixed = LOOKAHEAD + 5000 - GRID_LEAD - int'(desc_lead);
@@ -1323,6 +1336,8 @@ module tb_dma;
     sched_abort = '{1, 1};
     @(posedge clk);
     flush <= 1'b0;
+    n_old_syms = syms.size();
+    for (int c = 0; c < N_CAR; c++) n_old_descs[c] = car_descs[c].size();
     foreach (syms[i]) if (syms[i].sent) syms[i].skip = 1'b1;
     foreach (syms[i]) if (!syms[i].sent) syms[i].skip = 1'b1;
     // symbols not yet sent are dropped by the scheduler on a relock
@@ -1330,10 +1345,32 @@ module tb_dma;
       send_ptr[c] = car_syms[c].size();
       post_q[c].delete();
     end
-    repeat (4) @(posedge clk);
-    while (busy && cyc < watchdog - 10) @(posedge clk);
+    if (early) begin
+      // software re-enables both rings and posts new descriptors during the drain
+      ring_en <= '0;
+      @(posedge clk);
+      ring_en <= '1;
+      fresh_build(cyc + LOOKAHEAD + 30000, 1);
+    end
+    repeat (3) @(posedge clk);
+    if (!busy) fail("busy low right after the flush");
+    t_flush = cyc;
+    while (busy && cyc < t_flush + 25000) begin
+      @(posedge clk);
+      if (busy && (ring_state[0] == RING_RUNNING || ring_state[1] == RING_RUNNING))
+        fail("ring running during the flush drain");
+    end
+    if (busy) fail("flush drain did not end within 25,000 cycles");
+    foreach (syms[i]) if (syms[i].sent && i >= n_old_syms) fail("new symbol sent during the drain");
+    $display("tb_dma: flush drain took %0d cycles", cyc - t_flush + 3);
     sched_abort = '{0, 0};
-    if (ring_state[0] != RING_IDLE || ring_state[1] != RING_IDLE) fail("rings not idle after flush");
+    if (early) begin
+      repeat (3) @(posedge clk);
+      if (ring_state[0] != RING_RUNNING || ring_state[1] != RING_RUNNING)
+        fail("enable edge seen during the flush drain not taken after it");
+    end else if (ring_state[0] != RING_IDLE || ring_state[1] != RING_IDLE) begin
+      fail("rings not idle after flush");
+    end
     begin
       int n_aborted;
       n_aborted = 0;
@@ -1344,29 +1381,30 @@ module tb_dma;
     foreach (descs[i]) if (descs[i].posted && !descs[i].retired && descs[i].status_ok) fail("status without retire");
     repeat (20) @(posedge clk);
     // every slot is free again: a fresh scenario runs after re-enabling
-    ring_en <= '0;
-    @(posedge clk);
-    run_fresh(cyc + LOOKAHEAD + 3000);
+    if (!early) begin
+      ring_en <= '0;
+      @(posedge clk);
+      ring_en <= '1;
+      @(posedge clk);
+      fresh_build(cyc + LOOKAHEAD + 3000, 0);
+    end
+    fresh_check();
   endtask
 
-  task automatic run_fresh(longint t0);
-    int n_old_syms;
-    int n_old_descs[2];
-    n_old_syms = syms.size();
+  task automatic fresh_build(longint t0, bit post_now);
     sfn_start = 500;
-    for (int c = 0; c < N_CAR; c++) begin
-      n_old_descs[c] = car_descs[c].size();
-    end
-    ring_en <= '1;
-    @(posedge clk);
     for (int c = 0; c < N_CAR; c++) begin
       int base;
       base = car_syms[c].size();
       build_symbols(c, 6, t0 + c * car_offset, 0);
       for (int k = base; k < car_syms[c].size(); k++) begin
-        void'(add_desc(c, car_syms[c][k], syms[car_syms[c][k]].dl - 2000, 0, 0, 0, 0));
+        void'(add_desc(c, car_syms[c][k], post_now ? cyc + 1 : syms[car_syms[c][k]].dl - 2000, 0,
+                       0, 0, 0));
       end
     end
+  endtask
+
+  task automatic fresh_check();
     wait_quiet(10 * PERIOD + 100000);
     // old descriptors still in the ring come back late after the restart
     for (int c = 0; c < N_CAR; c++) begin
@@ -1413,8 +1451,8 @@ module tb_dma;
     n_sym_ok = 0;
     foreach (syms[i]) if (syms[i].ok) n_sym_ok++;
     if (ddr.n_errors != 0) fail($sformatf("%0d bus protocol errors", ddr.n_errors));
-    if (busy) fail("DMA still busy at the end");
-    if (test != "abort" && test != "flush") begin
+    if (busy || work_busy) fail("DMA still busy at the end");
+    if (test != "abort" && test != "flush" && test != "flush_early") begin
       if (n_evt_late != m_late) fail($sformatf("late_desc events %0d, model %0d", n_evt_late, m_late));
       if (n_evt_invalid != m_invalid)
         fail($sformatf("invalid_desc events %0d, model %0d", n_evt_invalid, m_invalid));
@@ -1435,7 +1473,9 @@ module tb_dma;
       if (n_done != 8 * n_sym) fail($sformatf("%0d grids done, expected %0d", n_done, 8 * n_sym));
     end
     if (test == "gridlate" && n_grid_late == 0) fail("no grid was late");
-    if (test == "basic" || test == "reuse" || test == "deadline") begin
+    if (abort_nozero && n_grid_late != 0) fail($sformatf("%0d grid-late jobs after the aborts", n_grid_late));
+    // read errors end a job without any zero or IFFT read, so its slot must come back by itself
+    if (test == "basic" || test == "reuse" || test == "deadline" || test == "errors") begin
       if (n_grid_late != 0 || n_start_late != 0) fail("late jobs in a relaxed test");
     end
     $display("tb_dma: test %s, desc_lead %0d, %0d symbols (%0d ok), %0d descriptors, %0d grids done",

@@ -73,6 +73,7 @@ module tb_grid;
   // expected decoded value per slot, RB and value index
   int    exp_grid[N_STREAM][MAX_RB][24];
   int    slot_round[N_STREAM];
+  longint beat_cycle[N_STREAM] = '{default: -100};  // last beat taken per slot
   int    n_errors = 0;
   int    n_bins_checked = 0;
   int    n_jobs_done = 0;
@@ -134,35 +135,50 @@ module tb_grid;
       compress_model(v, dec, e);
       exp_hist[e]++;
       for (int k = 0; k < 24; k++) exp_grid[slot][rb][k] = dec[k];
-      for (int b = 0; b < 3; b++) begin
-        grid_beat_t bt;
-        bt.slot = STREAM_W'(slot);
-        bt.rb   = RB_W'(rb);
-        bt.beat = 2'(b);
-        for (int r = 0; r < 4; r++) begin
-          bt.data[32*r+:16]    = 16'(v[2*(4*b+r)]);
-          bt.data[32*r+16+:16] = 16'(v[2*(4*b+r)+1]);
-        end
-        // drive and sample at the falling edge, so the handshake is the rising edge in between
-        @(negedge i_clk);
-        if ($urandom_range(0, 7) == 0) begin
-          wvalid = 1'b0;
-          repeat ($urandom_range(1, 3)) @(negedge i_clk);
-        end
-        wvalid = 1'b1;
-        wbeat  = bt;
-        while (!wready) @(negedge i_clk);
-      end
+      write_rb(slot, rb, v, 1'b1);
     end
     @(negedge i_clk);
     wvalid = 1'b0;
   endtask
+
+  // One RB as three beats; the caller is at a falling edge or before the first one
+  task automatic write_rb(input int slot, input int rb, input rb_vals_t v, input bit gaps);
+    for (int b = 0; b < 3; b++) begin
+      grid_beat_t bt;
+      bt.slot = STREAM_W'(slot);
+      bt.rb   = RB_W'(rb);
+      bt.beat = 2'(b);
+      for (int r = 0; r < 4; r++) begin
+        bt.data[32*r+:16]    = 16'(v[2*(4*b+r)]);
+        bt.data[32*r+16+:16] = 16'(v[2*(4*b+r)+1]);
+      end
+      // drive and sample at the falling edge, so the handshake is the rising edge in between
+      @(negedge i_clk);
+      if (gaps && $urandom_range(0, 7) == 0) begin
+        wvalid = 1'b0;
+        repeat ($urandom_range(1, 3)) @(negedge i_clk);
+      end
+      wvalid = 1'b1;
+      wbeat  = bt;
+      while (!wready) @(negedge i_clk);
+      beat_cycle[slot] = cycle;
+    end
+  endtask
+
+  function automatic void model_rb(input int slot, input int rb, input rb_vals_t v);
+    rb_vals_t dec;
+    int       e;
+    compress_model(v, dec, e);
+    exp_hist[e]++;
+    for (int k = 0; k < 24; k++) exp_grid[slot][rb][k] = dec[k];
+  endfunction
 
   // JOB BOOKKEEPING
   // The slot is not rewritten before its slot_free pulse, so exp_grid holds the job's grid.
   typedef struct {
     ifft_job_t job;
     longint    accept_cycle;
+    longint    last_beat_cycle;
     bit        idle_at_accept;
   } job_rec_t;
 
@@ -170,6 +186,7 @@ module tb_grid;
   bit       slot_written[N_STREAM];
   bit       slot_reading[N_STREAM];
   int       writes_left;
+  int       n_wait_beat = 0;
   longint   last_bin_cycle = -10;
 
   // Expected bin value from the mapping rule
@@ -210,12 +227,23 @@ module tb_grid;
           cur = job_q.pop_front();
           have_cur = 1'b1;
           if (bin_job != cur.job) fail("bin job record differs");
-          // queued well ahead: bin 0 follows the previous bin 2047; otherwise bounded latency
-          if (cur.accept_cycle + 8 < last_bin_cycle) begin
-            if (cycle != last_bin_cycle + 1) fail("gap between back-to-back jobs");
-          end else if (cycle - cur.accept_cycle > GRID_RD_LAT_MAX &&
-                       cycle != last_bin_cycle + 1) begin
-            fail($sformatf("start latency %0d", cycle - cur.accept_cycle));
+          // bin 0 comes at the latest of: six cycles after the accept, the cycle after the
+          // previous bin 2047, and twelve cycles after the slot's last beat
+          begin
+            longint due;
+            due = cur.accept_cycle + 6;
+            if (last_bin_cycle + 1 > due) due = last_bin_cycle + 1;
+            if (cur.last_beat_cycle + 12 > due) due = cur.last_beat_cycle + 12;
+            if (cycle != due) begin
+              fail($sformatf("bin 0 of stream %0d in cycle %0d, expected %0d (accept %0d, previous bin 2047 %0d, last beat %0d)",
+                             cur.job.id.stream, cycle, due, cur.accept_cycle, last_bin_cycle,
+                             cur.last_beat_cycle));
+            end
+            if (cycle - cur.accept_cycle > GRID_RD_LAT_MAX && cycle != last_bin_cycle + 1)
+              fail($sformatf("start latency %0d", cycle - cur.accept_cycle));
+            if (cur.last_beat_cycle + 12 >= cur.accept_cycle + 6 &&
+                cur.last_beat_cycle + 12 >= last_bin_cycle + 1)
+              n_wait_beat++;
           end
           max_latency = (cycle - cur.accept_cycle > max_latency && cur.idle_at_accept) ?
               int'(cycle - cur.accept_cycle) : max_latency;
@@ -277,12 +305,78 @@ module tb_grid;
     job_valid = 1'b1;
     job = rec.job;
     while (!job_ready) @(negedge i_clk);
-    rec.accept_cycle = cycle + 1;
+    rec.accept_cycle = cycle;  // the monitor sees the handshake edge as this cycle
+    rec.last_beat_cycle = beat_cycle[slot];
     rec.idle_at_accept = (job_q.size() == 0) && !(have_cur && bin_idx < 2047);
     @(negedge i_clk);
     job_valid = 1'b0;
     slot_reading[slot] = 1'b1;
     job_q.push_back(rec);
+  endtask
+
+  // Offer a prepared job at the next falling edge, dropping wvalid there
+  task automatic offer_job(input ifft_job_t jb);
+    job_rec_t rec;
+    rec.job = jb;
+    @(negedge i_clk);
+    wvalid = 1'b0;
+    job_valid = 1'b1;
+    job = jb;
+    while (!job_ready) @(negedge i_clk);
+    rec.accept_cycle = cycle;  // the monitor sees the handshake edge as this cycle
+    rec.last_beat_cycle = beat_cycle[int'(jb.id.stream)];
+    rec.idle_at_accept = (job_q.size() == 0) && !(have_cur && bin_idx < 2047);
+    @(negedge i_clk);
+    job_valid = 1'b0;
+    slot_reading[int'(jb.id.stream)] = 1'b1;
+    job_q.push_back(rec);
+  endtask
+
+  // RANGE ENDING AT THE RB OF THE FIRST UPPER BIN, WRITTEN LAST
+  // RB N/2 (the RB across DC for odd N) is the first RB a job reads. Its beats go in last and
+  // the job follows at once, with the reader idle or about to finish the previous job.
+  task automatic run_dc_last(input int n_jobs);
+    localparam int DC_COUNTS[6] = '{75, 15, 25, 50, 99, 6};
+    for (int j = 0; j < n_jobs; j++) begin
+      int        slot;
+      int        n;
+      int        last_rb;
+      ifft_job_t jb;
+      rb_vals_t  v;
+      slot = j % N_STREAM;
+      n = DC_COUNTS[(j / 2) % 6];
+      last_rb = n / 2;
+      jb = '0;
+      jb.id.stream = STREAM_W'(slot);
+      jb.id.seq = SEQ_W'(j);
+      jb.n_rb = RB_W'(n);
+      jb.first_rb = RB_W'((j % 3 == 0) ? last_rb : $urandom_range(0, last_rb));
+      jb.rb_cnt = RB_W'(last_rb - int'(jb.first_rb) + 1);
+      jb.fft_shift = 11'($urandom());
+      while (slot_reading[slot]) @(posedge i_clk);
+      for (int rb = int'(jb.first_rb); rb < last_rb; rb++) begin
+        v = random_rb(3);
+        model_rb(slot, rb, v);
+        write_rb(slot, rb, v, 1'b0);
+      end
+      // even jobs start on an idle reader, odd ones while the previous job ends
+      if (j % 2 == 0) begin
+        while (job_q.size() != 0 || (have_cur && bin_idx < 2047)) @(posedge i_clk);
+        repeat ($urandom_range(0, 3)) @(posedge i_clk);
+      end else begin
+        int k;
+        k = $urandom_range(0, 14);
+        while (!(have_cur && bin_idx >= 2047 - 12 - k && bin_idx < 2047) &&
+               !(job_q.size() == 0 && !(have_cur && bin_idx < 2047)))
+          @(posedge i_clk);
+      end
+      v = random_rb(3);
+      v[2*6] = 1296;  // RE 6: the first bin, subcarrier 6N for odd N
+      v[2*6+1] = -1296;
+      model_rb(slot, last_rb, v);
+      write_rb(slot, last_rb, v, 1'b0);
+      offer_job(jb);
+    end
   endtask
 
   // TEST SEQUENCE
@@ -296,7 +390,9 @@ module tb_grid;
     end
     i_rst_n = 1'b1;
 
-    fork
+    if (testname == "dc_last") begin
+      run_dc_last(8 * n_rounds);
+    end else fork
       // writer: round r of slot s once the slot is free
       begin
         for (int r = 0; r < n_rounds; r++) begin
@@ -347,9 +443,22 @@ module tb_grid;
       if (n_jobs_done != jobs_before + 1) fail("flush did not drop exactly the queued job");
     end
 
-    $display("tb_grid: %0d jobs, %0d bins checked, start latency %0d, exponent histogram %p",
-             n_jobs_done, n_bins_checked, max_latency, exp_hist);
-    if (exp_hist[0] == 0 || exp_hist[7] == 0) fail("exponent range not covered");
+    // ready falls in the first reset cycle, before any reset edge
+    @(negedge i_clk);
+    if (!wready) fail("ready low before the late reset");
+    i_rst_n = 1'b0;
+    #0.1;
+    if (wready) fail("ready high in the first reset cycle");
+    @(negedge i_clk);
+    i_rst_n = 1'b1;
+
+    $display("tb_grid: %0d jobs, %0d bins checked, start latency %0d, %0d starts held by the slot's last beat, exponent histogram %p",
+             n_jobs_done, n_bins_checked, max_latency, n_wait_beat, exp_hist);
+    if (testname == "dc_last") begin
+      if (n_wait_beat < n_rounds) fail("too few starts right behind the slot's last beat");
+    end else if (exp_hist[0] == 0 || exp_hist[7] == 0) begin
+      fail("exponent range not covered");
+    end
     if (n_errors == 0 && n_jobs_done >= n_rounds * N_STREAM) $display("RESULT: PASS");
     else $fatal(1, "tb_grid: %0d errors", n_errors);
     $finish;
