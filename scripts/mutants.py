@@ -180,6 +180,8 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
     draw_cmd.add_argument("--count", type=int, default=30)
+    draw_cmd.add_argument("--append", action="store_true",
+                          help="add rows to the existing table from a new random source")
     draw_cmd.add_argument("--test", action="append", default=[],
                           help="unit=dv/unit/x/tb_y.f[:run]")
     run_cmd = sub.add_parser("run")
@@ -190,16 +192,30 @@ def main():
     args = parser.parse_args()
 
     if args.command == "draw":
-        if TABLE.exists():
-            raise SystemExit("the table exists; later draws only add rows by hand-run appends")
         tests = dict(t.split("=", 1) for t in args.test)
-        table = draw(args.count, 7411, tests)
-        TABLE.parent.mkdir(parents=True, exist_ok=True)
-        with open(TABLE, "w", newline="") as handle:
+        if not args.append:
+            if TABLE.exists():
+                raise SystemExit("the table exists; later draws only add rows (--append)")
+            table = draw(args.count, 7411, tests)
+            TABLE.parent.mkdir(parents=True, exist_ok=True)
+            with open(TABLE, "w", newline="") as handle:
+                writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+                writer.writeheader()
+                writer.writerows(table)
+            print(f"{len(table)} mutants drawn into {TABLE.relative_to(ROOT)}")
+            return 0
+        existing = read_table()
+        taken = {(r["file"], r["line"]) for r in existing}
+        last = max(int(r["id"][1:]) for r in existing)
+        seed = 7411 + last
+        fresh = [r for r in draw(args.count * 4, seed, tests)
+                 if (r["file"], str(r["line"])) not in taken][:args.count]
+        for offset, row in enumerate(fresh, start=1):
+            row["id"] = f"M{last + offset:02d}"
+        with open(TABLE, "a", newline="") as handle:
             writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
-            writer.writeheader()
-            writer.writerows(table)
-        print(f"{len(table)} mutants drawn into {TABLE.relative_to(ROOT)}")
+            writer.writerows(fresh)
+        print(f"{len(fresh)} mutants added to {TABLE.relative_to(ROOT)}")
         return 0
 
     rows = [r for r in read_table() if not args.ids or r["id"] in args.ids]
