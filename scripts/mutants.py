@@ -135,6 +135,40 @@ def apply(row, workdir):
     return True
 
 
+def prove_equivalent(row, workdir):
+    """Equivalence of the module with and without the fault, by eqy."""
+    module = row["test"].split(":", 1)[1]
+    files = [line.strip() for line in (ROOT / "rtl" / "tba.f").read_text().splitlines()
+             if line.strip()]
+    gold = " ".join(str(ROOT / f) for f in files)
+    gate = " ".join(str(workdir / f) for f in files)
+    config = workdir / "equiv.eqy"
+    config.write_text(f"""[gold]
+read_slang {gold} --top {module}
+prep -top {module}
+
+[gate]
+read_slang {gate} --top {module}
+prep -top {module}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc yices
+""")
+    log = workdir / "equiv.log"
+    with open(log, "w") as out:
+        try:
+            proc = subprocess.run(["eqy", "-f", str(config.name)], cwd=workdir, stdout=out,
+                                  stderr=subprocess.STDOUT, timeout=1800)
+        except subprocess.TimeoutExpired:
+            return row["id"], "TIMEOUT", "equivalence proof did not finish"
+    text = log.read_text(errors="replace")
+    if proc.returncode == 0 and "Successfully proved designs equivalent" in text:
+        return row["id"], "EQUIVALENT", "proved by eqy"
+    return row["id"], "SURVIVED", "equivalence not proved"
+
+
 def run_one(row, sim_cmd, outdir):
     workdir = outdir / row["id"]
     if workdir.exists():
@@ -142,6 +176,8 @@ def run_one(row, sim_cmd, outdir):
     workdir.mkdir(parents=True)
     if not apply(row, workdir):
         return row["id"], "GONE", "line no longer holds the text"
+    if row["test"].startswith("eqy:"):
+        return prove_equivalent(row, workdir)
     flist_name, _, run_name = row["test"].partition(":")
     flist = pathlib.Path(flist_name)
     top = flist.stem
@@ -242,7 +278,7 @@ def main():
     untested = [r["id"] for r in rows if not r["test"]]
     for ident in untested:
         print(f"{ident} NOTEST   no test named yet")
-    killed = sum(1 for r in results if r[1] in ("KILLED", "WAIVED"))
+    killed = sum(1 for r in results if r[1] in ("KILLED", "WAIVED", "EQUIVALENT"))
     failed = sum(1 for r in results if r[1] in ("SURVIVED", "TIMEOUT", "NOBUILD", "GONE"))
     failed += len(untested)
     print(f"mutants: {killed} passed, {failed} failed")
