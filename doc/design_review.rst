@@ -25,7 +25,8 @@ covers it. A row whose covering test does not exist yet says so.
      - ``i_rst_n`` is ARESETn of both AXI interfaces. The interconnect and the
        DDR slave are reset with the block, and the testbench's DDR model drops
        its queue on reset.
-     - top-level test ``reset_mid_traffic``
+     - top-level run ``tb_top:reset_relock`` (reset with reads in flight, relock,
+       accuracy check afterwards)
    * - R2
      - Special subframe 0 with W = 0 and CFR on. Half-band ringing and a CFR
        pulse tail reach the guard period, and filter pre-ringing appears
@@ -35,7 +36,8 @@ covers it. A row whose covering test does not exist yet says so.
        carrier outside its gate before the sum, and the DAC unit forces exact
        zeros while no gate is open. TDD pattern and DwPTS are shared by both
        carriers.
-     - top-level test ``dwpts_ramp``
+     - top-level run ``tb_top:dwpts_guard`` (CFR on, exact zeros in every guard
+       sample), unit runs ``tb_cpw:cpmix_*``
    * - R3
      - Both carriers at full load with early descriptors. The pool lets only
        three jobs of the next symbol start by T, so jobs with complete grids
@@ -45,7 +47,9 @@ covers it. A row whose covering test does not exist yet says so.
        its place while it waits for pages. A start deadline,
        T - START_LEAD, zeroes a job that can no longer finish and counts a
        late symbol.
-     - scheduler unit test ``early_full_load``, progress proof
+     - unit runs ``tb_sched:early_grids_aligned`` and
+       ``tb_sched:early_grids_stalls``. The progress proof
+       ``formal/progress.sby`` has not finished, see the known issues
    * - R4
      - A grid is late with two bursts in flight. The job turns zero but its
        slot only freed on the IFFT read, so every later fetch of the stream
@@ -54,7 +58,7 @@ covers it. A row whose covering test does not exist yet says so.
      - A slot also frees when its job turns zero, once every beat still in
        flight for it has returned and been dropped. A flush frees all slots
        after the DMA drains.
-     - DMA and scheduler unit tests ``grid_late_in_flight``
+     - unit runs ``tb_sched:grid_late_in_flight`` and ``tb_dma:gridlate_s1``
    * - R5
      - Frame f uses W = 32 and table A, frame f + 1 W = 64 and table B. The
        commit in record time made the last symbols of frame f use table B,
@@ -65,14 +69,17 @@ covers it. A row whose covering test does not exist yet says so.
        switches its window table at its own frame marker. The suffix buffer
        always takes all 64 samples, and zeros for zero or untransmitted
        symbols.
-     - CP unit test ``window_change``
+     - unit run ``tb_cpw:frame`` (window table switch at the CP unit's own
+       marker) and top-level run ``tb_top:reconfig_6_100`` (RB count and
+       stage shifts changed at a frame boundary). A change of W at a frame
+       boundary is not yet in a top-level run
    * - R6
      - An antenna delay change from 0 to 8 at a frame marker sends the last
        eight samples of the old frame twice, and 8 to 0 skips eight.
      - medium
      - A growing delay sends zeros for the gap and a shrinking one drops the
        skipped samples.
-     - mixer unit test ``delay_change``
+     - unit runs ``tb_mix:mix_delay`` and ``tb_mix:mix_delay_b``
    * - R7
      - A record issued at record time T - LOOKAHEAD would be issued at output
        time T - 131,072, so the first symbols of a new frame were issued
@@ -80,7 +87,8 @@ covers it. A row whose covering test does not exist yet says so.
      - medium
      - A symbol's record is issued when record time reaches its output start
        T. The commit happens before the first record of the new frame.
-     - timer unit test ``commit_cutoff``
+     - unit runs ``tb_timer:timer_commit_in`` and ``tb_timer:timer_commit_out``,
+       top-level run ``tb_top:reconfig_6_100``
    * - R8
      - The 20-frame timing target is 98 million cycles, over half an hour of
        simulation, and a test that waits a frame before its first sample
@@ -89,7 +97,8 @@ covers it. A row whose covering test does not exist yet says so.
      - ADVANCE may start the first frame about 70,000 cycles after the lock.
        CI runs tests of about a million cycles. The 20-frame run is its own
        make target, run before release.
-     - 20-frame target not written yet, listed in the known issues
+     - no run yet: the 20-frame make target is not written, see the known
+       issues
    * - R9
      - The pool was sized from aligned carriers (80 pages) plus margin, but
        carriers offset by 5,100 to 11,300 cycles with grids at their
@@ -98,8 +107,10 @@ covers it. A row whose covering test does not exist yet says so.
      - The real worst case is stated. The margin lies in the start deadline,
        because a job waiting for pages still starts far before
        T - START_LEAD.
-     - scheduler unit test ``offset_deadline_grids`` (reports the high-water
-       mark)
+     - unit runs ``tb_sched:offset5100_grid_at_deadline``,
+       ``tb_sched:offset8000_grid_at_deadline`` and
+       ``tb_sched:offset11300_grid_at_deadline`` (each reports the pool's
+       high-water mark)
    * - R10
      - With one read ID a descriptor read queues behind up to 448 grid beats,
        so a short DESC_LEAD gives grid-late symbols when both carriers'
@@ -107,14 +118,15 @@ covers it. A row whose covering test does not exist yet says so.
      - medium
      - Descriptor reads use their own ID and a reserved read slot. The
        specification derives the smallest DESC_LEAD.
-     - DMA unit test ``full_load_min_lead``
+     - unit run ``tb_dma:full_max`` (every read latency at 2 us, DESC_LEAD at
+       the derived minimum of 8,704 cycles)
    * - R11
      - Strict deadline order for grid fetches made carrier 0's fetches wait
        for carrier 1's late descriptor.
      - medium
      - Grid fetches go in deadline order among the jobs whose descriptor is
        in and whose slot is free.
-     - scheduler and DMA unit tests ``one_carrier_late``
+     - unit run ``tb_sched:descriptors_missing_carrier1``
    * - S1
      - A resource element of 32767 rounds to a mantissa of 256 at exponent 7,
        so the old rule picked exponent 8 and decoded 32768, which wraps to
@@ -122,7 +134,8 @@ covers it. A row whose covering test does not exist yet says so.
      - high
      - The exponent is limited to 7 and the rounded mantissa saturates to
        [-256, 255], so 32767 decodes to 32640.
-     - grid unit test ``full_scale`` (32703, 32704, 32767, -32768)
+     - unit runs ``tb_grid:random_*`` (directed values 32703, 32704, 32767,
+       -32768 and others, checked bit for bit against the rule)
    * - S2
      - Nothing said when software may reuse a descriptor or its grid buffers.
        If the head moves at prefetch, a refilled grid buffer is fetched with
@@ -132,7 +145,8 @@ covers it. A row whose covering test does not exist yet says so.
      - The head passes a descriptor only after all its grid reads have ended
        and its status write response has arrived. Software reuses an entry
        and its buffers only after the head has passed it.
-     - DMA unit test ``reuse_small_ring``
+     - unit runs ``tb_dma:reuse_s1`` and ``tb_dma:reuse_s2`` (rings of two and
+       three entries, buffers overwritten as soon as the head passes them)
    * - S3
      - One DwPTS register cannot serve normal and extended CP. Special
        subframe configuration 0 has DwPTS 6592 Ts with normal CP and 7680 Ts
@@ -141,7 +155,9 @@ covers it. A row whose covering test does not exist yet says so.
      - medium
      - Two shadowed DwPTS registers, one per CP type. The timer picks one per
        record from the carrier's CP type in that subframe.
-     - timer unit test ``dwpts_mixed_cp``
+     - unit runs ``tb_timer:timer_tdd_ssf0`` to ``timer_tdd_ssf3`` and
+       ``tb_timer:timer_tdd_ext_odd`` (normal and extended CP per subframe with
+       their own DwPTS)
    * - S4
      - A relock to a pulse shifted by one cycle conflicts with a DAC valid
        cadence that never stops. Either every later symbol misses its cycle
@@ -151,4 +167,5 @@ covers it. A row whose covering test does not exist yet says so.
      - A relock flushes and drains the pipeline, holds DAC valid low for at
        least four cycles, and restarts every slot counter in the phase of
        the new pulse.
-     - top-level test ``relock_shift``
+     - top-level run ``tb_top:relock`` (new pulse at a random offset, no DAC
+       valid between the flush and the new lock)
