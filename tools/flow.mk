@@ -28,4 +28,101 @@ SYN_RUN = $(SYN) --top $(SYN_TOP) $(addprefix --lib ,$(SYN_LIBS)) --sdc $(SYN_SD
 
 # Lines of the synthesis log worth showing: the cell count and timing
 # estimate, a relaxed clock, and errors.
-SYN_SUMMARY = grep -E "FLOW-040|FLOW-042|Error" $(SYN_OUT)/synth.log || true
+SYN_SUMMARY = grep -E "FLOW-040|FLOW-041|FLOW-042|FLOW-046|Error" $(SYN_OUT)/synth.log || true
+
+# IMPLEMENTATION FLOW
+# Unit by unit: synthesis at the slow corner, place and route under the
+# OpenROAD flow scripts with the layout tool as OPENROAD_EXE, sign-off
+# figures, and equivalence of the synthesized and routed netlists. The
+# Makefile instantiates the rules with $(eval $(FLOW_RULES)).
+FLOW_DIR       = $(BUILD)/flow
+FLOW_UNITS    ?= tba_fft tba_grid tba_cfr tba_cpw tba_mix tba_pool tba_sched tba_dma \
+                 tba_regs tba_timer tba_duc tba_dac
+FLOW_LIB_DIR   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+FLOW_CELL_LIBS = $(addprefix $(FLOW_LIB_DIR)/,asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib)
+FLOW_MACROS    = fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39 fakeram7_128x64 \
+                 fakeram7_256x256 fakeram7_64x256
+FLOW_LIBS      = $(FLOW_CELL_LIBS) $(foreach m,$(FLOW_MACROS),$(FLOW_LIB_DIR)/$(m).lib)
+FLOW_SDC       = syn/tba.sdc
+FLOW_CONFIG    = syn/config.mk
+FLOW_CORES    ?= $(NPROC)
+FLOW_ORFS      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(abspath $(FLOW_CONFIG)) OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
+                 NUM_CORES=$(FLOW_CORES)
+
+# Gate-level reset test: the cell models come from the platform, found by
+# the file list through TBA_CELL_VERILOG, and the netlist through
+# TBA_GATE_NETLIST.
+FLOW_GATE_LIST    = dv/gate/gate_reset.f
+FLOW_GATE_TOP     = tb_gate_reset
+FLOW_GATE_TOP_LIST = dv/gate/gate_top.f
+FLOW_GATE_TOP_TEST = +test=smoke
+FLOW_GATE_NETLIST ?= $(FLOW_DIR)/unit/tba_top/tba_top.v
+FLOW_CELL_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+define FLOW_RULES
+.PHONY: flow-check-home pnr equiv equiv-synth gatesim gatesim-top \
+        $(addprefix synth-,$(FLOW_UNITS) tba_top) $(addprefix pnr-,$(FLOW_UNITS)) \
+        $(addprefix equiv-,$(FLOW_UNITS)) $(addprefix equiv-synth-,$(FLOW_UNITS) tba_top)
+
+flow-check-home:
+	@test -n "$$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+
+# One unit at the slow corner: netlist, cells, estimate, stages and reference
+$(addprefix synth-,$(FLOW_UNITS) tba_top): synth-%: flow-check-home
+	@mkdir -p $$(FLOW_DIR)/unit/$$*
+	$$(SYN) tools/synth.tcl $$* $$(RTL_LIST) $$(FLOW_SDC) $$(FLOW_DIR)/unit/$$* $$(NPROC) $$(FLOW_LIBS) \
+	    > $$(FLOW_DIR)/unit/$$*/synth.log 2>&1 || { tail -n 20 $$(FLOW_DIR)/unit/$$*/synth.log; exit 1; }
+	@grep -E "FLOW-040|FLOW-042" $$(FLOW_DIR)/unit/$$*/synth.log | sed 's/^/$$*: /'; true
+
+# Place and route from the unit's netlist, then its sign-off figures
+$(addprefix pnr-,$(FLOW_UNITS)): pnr-%: synth-%
+	rm -rf $$(FLOW_DIR)/pnr/$$*
+	@mkdir -p $$(FLOW_DIR)/pnr/$$*
+	cd $$(FLOW_DIR)/pnr/$$* && $$(FLOW_ORFS) TBA_UNIT=$$* \
+	    TBA_NETLIST=$$(abspath $$(FLOW_DIR)/unit/$$*/$$*.v) > make.log 2>&1 \
+	    || { tail -n 30 make.log; exit 1; }
+	cd $$(FLOW_DIR)/pnr/$$* && $$(FLOW_ORFS) TBA_UNIT=$$* \
+	    TBA_NETLIST=$$(abspath $$(FLOW_DIR)/unit/$$*/$$*.v) \
+	    run RUN_SCRIPT=$$(abspath syn/corner_report.tcl) > report.log 2>&1 \
+	    || { tail -n 30 report.log; exit 1; }
+	sh tools/pnr_check.sh $$* $$(FLOW_DIR)/pnr/$$*
+
+pnr: $$(addprefix pnr-,$$(FLOW_UNITS))
+
+# Routed netlist against the RTL (run after pnr-UNIT)
+$(addprefix equiv-,$(FLOW_UNITS)): equiv-%:
+	@test -f $$(FLOW_DIR)/pnr/$$*/results/asap7/$$*/base/6_final.v || { echo "no routed netlist of $$*"; exit 1; }
+	sh tools/eqcheck_run.sh $$* $$(FLOW_DIR)/unit/$$* \
+	    $$(abspath $$(FLOW_DIR)/pnr/$$*/results/asap7/$$*/base/6_final.v) \
+	    $$(abspath $$(FLOW_DIR)/eq/routed_$$*) $$(FLOW_LIBS)
+
+equiv: $$(addprefix equiv-,$$(FLOW_UNITS))
+
+# Synthesized netlist against the RTL
+$(addprefix equiv-synth-,$(FLOW_UNITS) tba_top): equiv-synth-%: synth-%
+	sh tools/eqcheck_run.sh $$* $$(FLOW_DIR)/unit/$$* $$(FLOW_DIR)/unit/$$*/$$*.v \
+	    $$(abspath $$(FLOW_DIR)/eq/synth_$$*) $$(FLOW_LIBS)
+
+equiv-synth: $$(addprefix equiv-synth-,$$(FLOW_UNITS))
+
+# Synthesized top from unknown state through reset
+gatesim: synth-tba_top
+	@mkdir -p $$(FLOW_DIR)/gatesim
+	TBA_CELL_VERILOG=$$(FLOW_CELL_VERILOG) TBA_GATE_NETLIST=$$(FLOW_GATE_NETLIST) \
+	    poppy sim --timescale 1ns/1ps -nospecify -f $$(FLOW_GATE_LIST) --top $$(FLOW_GATE_TOP) --seed 1 \
+	    > $$(FLOW_DIR)/gatesim/sim.log 2>&1 || { tail -n 30 $$(FLOW_DIR)/gatesim/sim.log; exit 1; }
+	@grep -q "RESULT: PASS" $$(FLOW_DIR)/gatesim/sim.log || { tail -n 30 $$(FLOW_DIR)/gatesim/sim.log; exit 1; }
+	@tail -n 3 $$(FLOW_DIR)/gatesim/sim.log
+
+# Synthesized top in the top-level testbench, one test
+gatesim-top: synth-tba_top
+	@mkdir -p $$(FLOW_DIR)/gatesim
+	TBA_CELL_VERILOG=$$(FLOW_CELL_VERILOG) TBA_GATE_NETLIST=$$(FLOW_GATE_NETLIST) \
+	    poppy sim --timescale 1ns/1ps -nospecify -f $$(FLOW_GATE_TOP_LIST) --top tb_top --seed 1 \
+	    $$(FLOW_GATE_TOP_TEST) > $$(FLOW_DIR)/gatesim/top.log 2>&1 || { tail -n 30 $$(FLOW_DIR)/gatesim/top.log; exit 1; }
+	@grep -q "RESULT: PASS" $$(FLOW_DIR)/gatesim/top.log || { tail -n 30 $$(FLOW_DIR)/gatesim/top.log; exit 1; }
+	@grep "RESULT" $$(FLOW_DIR)/gatesim/top.log
+endef

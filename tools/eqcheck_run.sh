@@ -1,0 +1,50 @@
+#!/bin/sh
+set -eu
+
+top=$1
+synth_dir=$2
+netlist=$3
+work=$4
+shift 4
+
+# The checker refuses inputs in its own working folder
+rm -rf "$work"
+mkdir -p "$work/in"
+cp "$synth_dir/ref.v" "$synth_dir/ref.v.boxes" "$work/in/"
+cp "$netlist" "$work/in/net.v"
+cp -r "$synth_dir/stages" "$work/in/st"
+
+# An x of the reference (a read past the end of an array, a default arm) may
+# take any value in the netlist, as synthesis is free to choose it.
+golden_x=free
+if grep -q "^x " "$synth_dir/ref.findings"; then
+  golden_x=dont_care
+fi
+
+libs=""
+for lib in "$@"; do
+  libs="$libs'$lib', "
+done
+
+cat > "$work/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${libs%, }]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['i_clk']
+hints: ['in/st']
+ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
+report_json: 'report.json'
+budget_wall_s: 3600
+EOF
+
+cd "$work"
+eqcheck --config job.yaml > eqcheck.log 2>&1 && status=0 || status=$?
+tail -n 5 eqcheck.log
+echo "eqcheck $top: exit $status"
+exit $status
