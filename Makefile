@@ -94,5 +94,8 @@ synth:
 	$(PYTHON) scripts/storage_report.py --tree $(SYN_OUT)/tree/V$(TOP).tree.json \
 	    --cells $(SYN_OUT)/cells.txt --top $(TOP) --limit 1100000 | tee $(SYN_OUT)/storage.txt
 
+# IMPLEMENTATION (unit synthesis, layout, equivalence, gate-level tests; rules in tools/flow.mk)
+$(eval $(FLOW_RULES))
+
 clean:
 	rm -rf $(BUILD)

@@ -7,15 +7,31 @@ import re
 import sys
 from collections import Counter
 
-WRAPPER = re.compile(r"^tba_ram_sp__D([0-9a-f]+)_W([0-9a-f]+)$")
+WRAPPER = "tba_ram_sp"
+MACRO_MIN_BITS = 4096
 FLOP_CELL = re.compile(r"^(DFF|SDF|DHL|DLL)")
 MACRO_CELL = re.compile(r"^fakeram7_(\d+)x(\d+)$")
 CELL_LINE = re.compile(r"^\s*(\d+)\s+[\d.]+\s+(\S+)\s*$")
 
 
-def module_children(tree):
-    """Maps each module name to a list of the module names of its cells."""
+def const_value(var):
+    """Value of a parameter from its CONST node, such as 32'h200 or 32'sh20."""
+    for node in var.get("valuep", []):
+        if node.get("type") == "CONST":
+            match = re.match(r"^\d+'s?([hdbo])([0-9a-fA-F_]+)$", node.get("name", ""))
+            if match:
+                base = {"h": 16, "d": 10, "b": 2, "o": 8}[match.group(1)]
+                return int(match.group(2).replace("_", ""), base)
+    return None
+
+
+def module_tree(tree):
+    """Maps each module to the module names of its cells, and to its origin
+    name and parameter values. Verilator names a specialised module after
+    the parameters that differ from their defaults only, so the values are
+    taken from the module's own parameter declarations."""
     children = {}
+    params = {}
 
     def collect(node, owner):
         if isinstance(node, dict):
@@ -23,8 +39,11 @@ def module_children(tree):
             if kind == "MODULE":
                 owner = node.get("name")
                 children.setdefault(owner, [])
+                params[owner] = {"origName": node.get("origName", owner)}
             elif kind == "CELL" and owner is not None:
                 children[owner].append(node.get("modName", ""))
+            elif kind == "VAR" and owner is not None and node.get("isGParam"):
+                params[owner][node.get("name")] = const_value(node)
             for value in node.values():
                 if isinstance(value, (dict, list)):
                     collect(value, owner)
@@ -33,7 +52,7 @@ def module_children(tree):
                 collect(item, owner)
 
     collect(tree, None)
-    return children
+    return children, params
 
 
 def main():
@@ -46,7 +65,7 @@ def main():
 
     with open(args.tree) as handle:
         tree = json.load(handle)
-    children = module_children(tree)
+    children, params = module_tree(tree)
     if args.top not in children:
         print(f"top {args.top} not found in the elaborated tree")
         return 1
@@ -63,11 +82,14 @@ def main():
     macro_designed = 0
     rows = []
     for module, number in sorted(counts.items()):
-        match = WRAPPER.match(module)
-        if not match:
+        info = params.get(module, {})
+        if info.get("origName") != WRAPPER:
             continue
-        depth, width = int(match.group(1), 16), int(match.group(2), 16)
-        if depth * width <= 4096:
+        depth, width = info.get("DEPTH"), info.get("WIDTH")
+        if depth is None or width is None:
+            print(f"no DEPTH or WIDTH value found for {module}")
+            return 1
+        if depth * width <= MACRO_MIN_BITS:
             continue
         bits = depth * width * number
         macro_designed += bits

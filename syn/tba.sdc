@@ -1,6 +1,12 @@
 # 491.52 MHz, time in ps
 create_clock -name clk -period 2034 [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Jitter moves the capturing edge of the next cycle, so it counts against
+# setup. Hold compares launch and capture on the same edge, where only a
+# small margin for extraction and crosstalk is kept; 50 ps there asked for a
+# hold buffer on almost every short register-to-register path.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 

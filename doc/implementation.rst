@@ -1,0 +1,168 @@
+Implementation
+--------------
+
+We synthesize the whole design at the slow corner to count its cells,
+estimate its timing and measure its storage. Layout, sign-off timing and
+equivalence run unit by unit, because the design is about 260,000 cells and a
+single layout is limited to 40,000. Every unit is laid out whole, at full
+size, from one set of flow settings (``syn/config.mk``) and one constraint
+file (``syn/tba.sdc``). The tools behind each target are listed in
+``tools/README.rst``.
+
+Constraints
+~~~~~~~~~~~
+
+=====================  ===========================================================
+Item                   Value
+=====================  ===========================================================
+Clock ``i_clk``        2,034 ps (491.52 MHz)
+Clock uncertainty      50 ps for setup, 10 ps for hold
+Input delay            600 ps maximum, 50 ps minimum, on every input, reset included
+Output delay           600 ps maximum, 50 ps minimum, on every output
+Corners                WC (RVT, SS, 0.63 V, 100 C) and BC (RVT, FF, 0.77 V, 25 C)
+Macros                 fakeram7_256x32, fakeram7_64x256 and fakeram7_128x64,
+                       with one timing view used at both corners
+=====================  ===========================================================
+
+Port delays are given against ``i_clk`` itself, so an input's hold check
+does not get the latency of the unit's own clock tree. We keep that pessimism
+on purpose. There are no timing exceptions.
+
+Whole design (``make synth``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================================  =====================================
+Figure                                 Value
+=====================================  =====================================
+Cells                                  260,406
+Flip-flops                             71,080
+Area (cells and macros)                95,156 um2
+Setup slack, synthesis estimate, WC    +1 ps
+Clock relaxed by synthesis             no
+=====================================  =====================================
+
+Storage is the designed bits of every memory array plus every flip-flop.
+The limit is 1.1 Mbit.
+
+================================  =========  ==========
+Store                             Instances  Bits
+================================  =========  ==========
+RAM 256 x 32 (page pool)          88         720,896
+RAM 800 x 220 (grid store)        1          176,000
+RAM 510 x 72                      1          36,720
+RAM 254 x 72                      1          18,288
+RAM 512 x 32                      1          16,384
+RAM 83 x 64                       2          10,624
+RAM 126 x 72                      1          9,072
+RAM 128 x 64                      1          8,192
+RAM 62 x 72                       1          4,464
+Flip-flops                                   71,080
+Total                                        1,071,720
+================================  =========  ==========
+
+The total is within the limit by 28,280 bits. The 118 macros (99
+fakeram7_256x32, 14 fakeram7_64x256 and 5 fakeram7_128x64) hold 1,081,344
+bits. Flip-flops are about 31,000 over the 40,000 of the architecture's
+budget, and the margin left is small.
+
+Units (``make synth-UNIT``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit synthesized alone at WC. The slack is the synthesis estimate of
+the latest path, which layout then repairs.
+
+=========  ======  ==========  ===========  ==========  ===========================================================
+Unit       Cells   Flip-flops  Area (um2)   Slack (ps)  Latest path
+=========  ======  ==========  ===========  ==========  ===========================================================
+tba_fft    38,176  9,978       10,847       +12         ``g_stage[1].g_twiddle.u_twiddle.tw_re_r`` to ``part_ii_r``
+tba_grid   8,970   2,362       20,969       +38         ``u_comp.lane_cnt_r`` to ``u_comp.l1_sum_r``
+tba_cfr    76,591  17,031      11,359       -18         ``g_stage[0].u_stage.p_ii4_r`` to ``term_i5_r``
+tba_cpw    27,004  7,273       4,485        +1          ``sample_r`` to ``u_window.u_cur_q.hi_r``
+tba_mix    22,693  4,436       3,387        +18         ``i_cfg`` to ``gprod_q_r``
+tba_pool   3,673   462         30,668       +882        ``rd_en_r`` to the macros' ``ce_in``
+tba_sched  17,113  4,808       2,412        +7          ``state_r`` to ``u_handoff.u_page_table.rdata_r``
+tba_dma    12,870  3,566       1,803        0           ``i_ring_cfg`` to ``g_ring[0].u_ring.e_daddr_r``
+tba_regs   31,471  9,821       4,494        +9          ``i_rst_n`` to ``o_axil_rvalid`` (no register)
+tba_timer  2,861   796         398          0           ``a_r`` to ``b_r``
+tba_duc    22,560  9,098       3,897        +4          ``g_pair[0].u_mul_i.lo_r`` to ``prod_r``
+tba_dac    5,129   1,389       694          +10         ``tag4_r`` to ``acc_r``
+=========  ======  ==========  ===========  ==========  ===========================================================
+
+Layout (``make pnr-UNIT``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Worst slack in ps on the extracted parasitics of the routed unit. Every unit
+finished with no router violation and with wires on every signal net.
+
+=========  ======  ==========  ========  =======  ========  =======  =======
+Unit       Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Verdict
+=========  ======  ==========  ========  =======  ========  =======  =======
+tba_fft    12      27,420      +159.42   +45.04   +1061.53  +12.52   pass
+tba_grid   13      53,604      +565.06   +54.25   +1012.06  +17.93   pass
+tba_cfr    2       34,537      +69.40    +8.46    +789.31   +1.55    pass
+tba_cpw    2       24,287      +187.28   -169.31  +502.25   -86.45   fail
+tba_mix    1       24,287      +122.83   +45.49   +801.19   +15.40   pass
+tba_pool   88      78,153      +581.55   +77.91   +998.98   +20.55   pass
+tba_sched  0       6,013       +802.77   +55.74   +1137.18  +19.20   pass
+tba_dma    0       4,491       +118.04   +47.37   +587.72   +20.65   pass
+tba_regs   0       24,287      +345.49   +52.04   +587.38   +16.03   pass
+tba_timer  0       24,287      +360.08   +50.24   +588.32   +14.39   pass
+tba_duc    0       9,723       +137.45   +40.41   +822.63   +12.79   pass
+tba_dac    0       24,287      +214.93   +44.83   +1003.08  +10.88   pass
+=========  ======  ==========  ========  =======  ========  =======  =======
+
+Units with several thousand port bits (``tba_regs``, ``tba_timer``,
+``tba_dac``, ``tba_cpw``, ``tba_mix`` and ``tba_cfr``) get a fixed square die
+of 160 um (190 um for ``tba_cfr``) so that every pin has a track on the edge.
+The others are sized at 40% utilization.
+
+``tba_cpw`` misses hold on its configuration inputs. The worst path runs from
+``i_cfg[2112]`` to ``table_r[64]``. About 4,700 input bits each need some
+200 ps of delay against a 240 ps clock tree, and hold repair stopped at its
+buffer limit after 8,136 buffers.
+
+Earlier runs used a hold uncertainty of 50 ps. Hold repair then ran out of
+buffers on ``tba_grid`` (BC hold -3.42 ps, and -17.69 ps with a 20 ps repair
+margin), ``tba_cfr`` (WC hold -285.70 ps) and ``tba_cpw`` (WC hold -207.69 ps),
+while ``tba_fft`` passed (BC hold +1.47 ps). Jitter does not act on a hold
+check, which launches and captures on the same edge, so the constraints now
+keep 10 ps there. The table above is from the constraints as they stand, with
+every unit run again.
+
+Equivalence (``make equiv-UNIT``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The routed netlist of each of the twelve units was proved equal to the RTL
+of that unit, with the macros compared at their pins. The synthesized
+netlist of the whole design (``make equiv-synth-tba_top``, 260,406 cells
+and 118 macros) was proved equal to the RTL as well. For ``tba_grid``,
+``tba_cfr``, ``tba_cpw``, ``tba_sched``, ``tba_dma``, ``tba_dac`` and the
+whole design the RTL
+has reads that can pass the end of an array or constants with unknown bits,
+and the check lets such an x take any value in the netlist. A probe that
+swapped one AND gate for an OR in the routed ``tba_timer`` was found not
+equal.
+
+Gate level (``make gatesim``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gate/tb_gate_reset.sv`` runs the synthesized ``tba_top`` netlist with
+the ASAP7 cell models and our macro models, starting from unknown values.
+Inputs are idle and reset is held for 32 cycles. From the eighth cycle of
+reset and over the 2,000 cycles after it, all 13 control outputs (AXI4-Lite
+and AXI4 valids and readies, ``o_axi_wlast``, ``o_dac_valid``, ``o_irq``)
+are known. The AXI4 valids are also low in reset. The result is pass. At the
+end, 160 bits of ``o_dac_iq`` and ``o_axil_rdata`` are still unknown. The
+test only reports them, because no frame pulse or read has arrived.
+
+The same netlist also passes the top-level ``smoke`` test of
+``dv/top/tb_top.sv`` with seed 1 (``make gatesim-top``, 600,656 cycles,
+zero-delay cells). Its scoreboard checked 65,712 zero samples with no error.
+
+Not run
+~~~~~~~
+
+- A layout of the whole design at once. Units only, as above.
+- Any other top-level test on the synthesized netlist.
+- The gate-level test on routed netlists.
+- A DRC or LVS of the GDS beyond the router's own checks.
