@@ -55,15 +55,6 @@ def read_known(path):
     return known
 
 
-def flist_words(flist):
-    words = []
-    for line in flist.read_text().splitlines():
-        line = line.split("//", 1)[0].strip()
-        if line:
-            words.extend(shlex.split(line))
-    return words
-
-
 def run_cmd(cmd, log, timeout, cwd):
     start = time.time()
     with open(log, "a") as out:
@@ -85,8 +76,11 @@ def verilator_build(flist, top, outdir, extra, log, timeout):
     mdir.mkdir(parents=True, exist_ok=True)
     binary = mdir / "sim"
     stamp = mdir / "built.stamp"
-    sources = [ROOT / w for w in flist_words(flist) if not w.startswith(("-", "+"))]
-    newest = max((p.stat().st_mtime for p in sources if p.exists()), default=0)
+    # Nested file lists make the exact inputs hard to follow, so any newer
+    # source in the tree forces a rebuild
+    sources = [p for folder in ("rtl", "dv") for p in (ROOT / folder).rglob("*")
+               if p.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h")]
+    newest = max((p.stat().st_mtime for p in sources), default=0)
     if binary.exists() and stamp.exists() and stamp.stat().st_mtime >= newest:
         return binary
     cmd = (["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
@@ -104,7 +98,7 @@ def execute(run, args, outdir, builds):
     name = run["name"]
     rundir = outdir / run["top"] / name.split(":", 1)[1]
     rundir.mkdir(parents=True, exist_ok=True)
-    log = rundir / f"{args.sim}.log"
+    log = rundir / f"{args.label}.log"
     log.write_text("")
     plusargs = list(run["plusargs"]) + [f"+capture_dir={rundir}"]
     if args.sim == "verilator":
@@ -128,7 +122,7 @@ def execute(run, args, outdir, builds):
     if not PASS_LINE.search(text):
         return name, "FAIL", "no RESULT: PASS line", seconds
     if run["post"]:
-        post_log = rundir / f"{args.sim}_post.log"
+        post_log = rundir / f"{args.label}_post.log"
         post_log.write_text("")
         pcode, pseconds = run_cmd([sys.executable, str(ROOT / run["post"]), str(rundir)],
                                   post_log, args.timeout, ROOT)

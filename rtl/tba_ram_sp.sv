@@ -202,8 +202,10 @@ module tba_ram_sp #(
     else $fatal(1, "tba_ram_sp: bad shape %0d x %0d", DEPTH, WIDTH);
   end
 
+  // The wrapper has no reset, so the first edge, before any reset has taken
+  // effect in the enabling logic, is not checked
   a_addr_range :
-  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH))
+  assert property (@(posedge i_clk) ##1 (i_en |-> (32'(i_addr) < DEPTH)))
   else $error("tba_ram_sp: address %0d beyond depth %0d", i_addr, DEPTH);
 `endif
 

@@ -8,7 +8,11 @@ class tba_capture;
     $fdisplay(fd, "cfr_thresh %0d %0d", b.cfr_thresh[0], b.cfr_thresh[1]);
     $fdisplay(fd, "cfr_pulse_len %0d", b.cfr_pulse_len);
     $fwrite(fd, "cfr_pulse");
-    foreach (b.pulse[i]) $fwrite(fd, " %0d %0d", $signed(b.pulse[i][15:0]), $signed(b.pulse[i][31:16]));
+    foreach (b.pulse[i]) begin
+      shortint tap_i = b.pulse[i][15:0];
+      shortint tap_q = b.pulse[i][31:16];
+      $fwrite(fd, " %0d %0d", tap_i, tap_q);
+    end
     $fwrite(fd, "\n");
     for (int c = 0; c < 2; c++) begin
       $fdisplay(fd, "car%0d_enable %0d", c, b.car_en[c]);
@@ -74,9 +78,11 @@ class tba_capture;
     fd = $fopen({dir, "/dac.txt"}, "w");
     for (int i = first; i < last; i++) begin
       bit [127:0] v = mon.iq_q[i];
+      shortint    part[8];
+      // through shortint, because one simulator prints $signed() of a part-select unsigned
+      for (int k = 0; k < 8; k++) part[k] = v[16*k+:16];
       $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", mon.cyc_q[i] - model.p,
-                $signed(v[15:0]), $signed(v[31:16]), $signed(v[47:32]), $signed(v[63:48]),
-                $signed(v[79:64]), $signed(v[95:80]), $signed(v[111:96]), $signed(v[127:112]));
+                part[0], part[1], part[2], part[3], part[4], part[5], part[6], part[7]);
     end
     $fclose(fd);
     return 0;

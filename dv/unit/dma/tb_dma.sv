@@ -808,7 +808,7 @@ module tb_dma;
   int n_evt_invalid = 0;
   int n_evt_missing = 0;
   int n_evt_bus = 0;
-  logic rst_prev = 1'b0;
+  logic rst_prev = 1'b1;  // no reset edge seen before the first clock
 
   always @(posedge clk) begin
     if (rst_n) begin
