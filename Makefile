@@ -11,10 +11,13 @@ MODEL_LIST  := rtl/tba_models.f
 TOP         := tba_top
 VLT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
+.PHONY: all ci lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
         coverage formal synth pnr mutants clean
 
 all: lint elab test
+
+# Everything CI runs, in order
+ci: lint elab test coverage formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -40,18 +43,19 @@ test-sim:
 	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
 	    --jobs $(NPROC) $(TESTS)
 
+# The second simulator runs with coverage counting, so its data serves the
+# coverage report without another run
 test-verilator:
-	$(PYTHON) dv/run_tests.py --sim verilator --label verilator --jobs $(NPROC) $(TESTS)
+	rm -rf $(BUILD)/test/verilator/*/*/coverage.dat
+	$(PYTHON) dv/run_tests.py --sim verilator --coverage --label verilator --jobs $(NPROC) $(TESTS)
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 # COVERAGE (Verilator line and branch points of the RTL, merged over every run)
 coverage:
-	rm -rf $(BUILD)/test/coverage
-	$(PYTHON) dv/run_tests.py --sim verilator --coverage --label coverage --jobs $(NPROC) $(TESTS) || true
-	$(PYTHON) scripts/coverage_report.py --data $(BUILD)/test/coverage \
-	    --detail $(BUILD)/test/coverage/missed.txt
+	$(PYTHON) scripts/coverage_report.py --data $(BUILD)/test/verilator \
+	    --detail $(BUILD)/test/verilator/missed.txt
 
 # FORMAL
 # Every proof runs from formal/, where its file paths start. A proof passes

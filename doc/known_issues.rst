@@ -11,5 +11,33 @@ feature not yet built, with its reason.
    * - Item
      - Reason
    * - 20-frame timing run
-     - The make target for the 98-million-cycle measurement is not written
-       yet, so the timing target has not been measured over 20 frames.
+     - The timing target (every first sample at its programmed cycle over 20
+       frames at full load, read latency up to 2 us) has not been measured
+       over 20 frames. CI runs tests of about a million cycles instead.
+   * - ``tba_cpw`` hold at the unit layout
+     - ``make pnr-tba_cpw`` misses hold after two attempts: best figures
+       -169.3 ps at the slow corner and -86.5 ps at the fast corner. The
+       2,048-bit window table loads straight from the ``i_cfg`` port, and
+       with a 50 ps minimum input delay against a 240 ps clock tree about
+       5,400 endpoints need hold buffers, which hit the repair limit. At the
+       top level the same bus comes from the register file's flops on the
+       same clock tree. The other eleven units meet setup and hold at both
+       corners.
+   * - Whole-design layout
+     - The layout runs unit by unit. No layout of the whole block at once has
+       been made.
+   * - Gate-level tests
+     - Only the reset test and the top-level smoke run have been run on the
+       synthesized netlist. No routed netlist has been simulated.
+   * - Storage margin
+     - ``make synth`` counts 1,071,720 bits against the limit of 1,100,000.
+       The flip-flops are about 31,000 more than planned, so the margin is
+       28,280 bits.
+   * - CFR pulse table switch
+     - The pulse table is captured at antenna 0's frame marker entering
+       stage 1, so stage 2 and antennas with other delays switch tables up to
+       about 100 samples away from their own frame start.
+   * - Accuracy at low signal level
+     - The error floor of the chain is about -78.5 dBFS. The 60 dB target
+       holds at the tested levels (about -8 dBFS rms), but below about
+       -18.5 dBFS rms it would be missed.
