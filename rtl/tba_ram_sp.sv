@@ -203,9 +203,16 @@ module tba_ram_sp #(
   end
 
   // The wrapper has no reset, so the first edge, before any reset has taken
-  // effect in the enabling logic, is not checked
+  // effect in the enabling logic, is not checked. The flag exists only in
+  // simulation.
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
   a_addr_range :
-  assert property (@(posedge i_clk) ##1 (i_en |-> (32'(i_addr) < DEPTH)))
+  assert property (@(posedge i_clk) (started_r && i_en) |-> (32'(i_addr) < DEPTH))
   else $error("tba_ram_sp: address %0d beyond depth %0d", i_addr, DEPTH);
 `endif
 

@@ -8,3 +8,7 @@ lint_off -rule DECLFILENAME -file "*rtl/models/*"
 
 // The flop version of the delay line holds no control state, so it ignores the reset
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tba_delay_line.sv" -match "*'i_rst_n'*"
+
+// The RAM wrapper's start flag exists only for its assertion in simulation and
+// must be low before the first edge, which is what its initial value gives
+lint_off -rule PROCASSINIT -file "*rtl/tba_ram_sp.sv" -match "*started_r*"
