@@ -42,7 +42,10 @@ starts before the one ahead of it on its ID, and bursts of different IDs
 interleave only between bursts. ARREADY, AWREADY and WREADY are each high in
 70 % of the cycles, and RVALID and BVALID drop in 15 % and 30 % of the cycles
 they could be high. A word address can be marked to answer SLVERR on reads or
-writes. A reset drops every queued transaction.
+writes, or to hold back the burst that contains it until a given cycle (a
+latency spike, which also holds every later burst of that ID). A test can fix
+the latency and turn the back-pressure off, and can record the cycle of every
+read beat. A reset drops every queued transaction.
 
 The model flags these as errors:
 
@@ -104,6 +107,27 @@ The decoded grid of a served symbol follows the compression rule of the
 interface specification for each RB, with zeros outside the descriptor's RB
 range.
 
+A grid that the test holds back past its grid deadline zeroes its antenna,
+counts one grid late and gives the status grid late with that antenna's bit,
+unless the same grid also had a read error.
+
+After a ring abort in update cycle u the model sorts the carrier's symbols by
+their output-time start T and descriptor deadline DL:
+
+- T before u + START_LEAD - 200: the IFFT job has started, so the symbol is
+  served as usual.
+- T up to u + LOOKAHEAD + 200: its record came before the abort and its job
+  may or may not have started. The symbol is unsettled and only its gate is
+  checked. Its descriptor must read done or aborted.
+- DL before the cycle the ring was enabled again: zero on all antennas with no
+  event. Its descriptor must read aborted or never written.
+- Later symbols are matched against the descriptors posted after the restart,
+  with no last tag, as the DMA section states.
+
+The model assumes that the ring stays idle for longer than LOOKAHEAD and that
+no descriptor deadline falls within 1,000 cycles of the restart. The
+``ring_abort`` test keeps to both.
+
 Checks
 ~~~~~~
 
@@ -124,6 +148,16 @@ The scoreboard works on the samples the monitor captured.
 - With CFR bypassed, a zero symbol (or one with an all-zero grid) is exactly
   zero from 32 + W samples (30.72 Msps) after its start to 32 samples before
   its gate end, where the other carrier has no gate open there.
+- A carrier whose gain on an antenna is zero adds exact zeros there, so its
+  gates are left out on that antenna. Tests use it to show one carrier alone
+  on an antenna. No earlier test sets a gain to zero.
+
+A long run cannot keep its samples. ``tba_env.check_on_the_fly`` checks the
+samples in windows of one million cycles while the run goes on. The windows
+overlap by 50,000 cycles, more than the longest symbol plus the largest
+antenna delay, so every symbol lies wholly inside one window. After each
+window the monitor drops the samples and the descriptors drop the grids that
+no later window needs, and the run writes no capture.
 
 After the run the test reads the event counters and compares missing, late
 and invalid descriptor, grid late, bus error, late symbol and pulse error
@@ -158,7 +192,8 @@ whole RB range.
 Test                Stimulus
 ==================  =========================================================
 ``smoke``           carrier 0 only; antenna 1 shares the grid of antenna 0,
-                    antenna 2 has an all-zero grid; a stray frame pulse
+                    antenna 2 has an all-zero grid; a stray frame pulse;
+                    accuracy check, in which antenna 2 must be exactly zero
 ``full``            random QPSK, 16QAM and 64QAM grids, an extended-CP
                     subframe on each carrier, W = 0 and 32, accuracy check
 ``rand``            random RB counts with the specified shift schedule,
@@ -186,8 +221,72 @@ Test                Stimulus
 ``relock``          ``CTRL.RELOCK`` in mid-traffic, rings enabled again once
                     the flush is over, new settings, lock at a new pulse,
                     silence between the locks, accuracy check
+``ring_abort``      carrier 1's ring aborted with reads in flight, idle
+                    state, ``RING1_IDLE`` and ``o_irq``, ring 0 still running,
+                    restart 100,000 cycles later, antenna 1 showing carrier 1
+                    alone, accuracy check from the end of the unsettled
+                    symbols
+``grid_late``       the last burst of one grid (carrier 1, antenna 3) held
+                    300 cycles past its grid deadline, antenna 3 showing
+                    carrier 1 alone, exact zeros in the symbol, grid-late
+                    counter and status, accuracy check
+``win_change``      carrier 0 from W = 0 to 64 and carrier 1 from one
+                    32-tap table to another at the first frame boundary,
+                    subframes 9 and 0 sent and the rest uplink, accuracy check
+                    across the boundary
+``delay_change``    antenna delays 0, 8, 63, 20 changed to 8, 0, 10, 20 at the
+                    same boundary, accuracy check
+``meters``          two special subframes with delays 0, 5, 0, 33: power
+                    windows of 2^10 samples read while symbols play, peak, clip
+                    count and the DAC saturation counter read in the guard
+                    periods, peak and clip cleared on two antennas each,
+                    accuracy check
+``desc_lead_min``   DESC_LEAD 8,704, every read at 983 cycles with no DDR
+                    stall, carrier 1's doorbell in its deadline cycle and
+                    carrier 0's a few cycles before, no grid late, accuracy
+                    check
+``frames20``        +frames=N frames (20 by default) at full load, checked on
+                    the fly, below
 ==================  =========================================================
 
+The meter checks compute every expected value from the samples the monitor
+saw. A register read takes its value in the cycle after its AR handshake, and
+a sample counts in the meters from three cycles after it was on the port.
+Power is the sum over the last window of 2^k samples, aligned to the
+antenna's frame start at the port, whose last sample is in. Reads of power
+keep 200 cycles away from window edges, and peak, clip and clears fall in
+guard periods, so no sample meets a read or a clear in the same cycle.
+
+Timing over 20 frames
+~~~~~~~~~~~~~~~~~~~~~
+
+The timing target is measured by ``frames20``: 20 frames at full load on both
+carriers and all antennas, with the DDR model's random latency of 20 to 983
+cycles and its back-pressure. The subframe pattern is S, S, U, D, S, D, D, S,
+U, D, with extended CP on carrier 0 in subframe 7 and on carrier 1 in
+subframes 0, 3 and 4, and W = 0. Antenna 0 carries carrier 0 alone and antenna
+1 carrier 1 alone (the other gain is zero, and the IFFT still runs all eight
+streams). Each frame moves both DwPTS lengths 1,100 Ts further, so the gate
+end cuts a different symbol in every frame.
+
+A symbol start is exact where the symbol follows a gap of its antenna: the
+sample four cycles earlier must be zero and the first sample non-zero. The
+same holds at each gate end. Every other sample outside the gates must be
+zero, every symbol must carry energy, and the missing, late, invalid
+descriptor, grid-late, bus-error, late-symbol and pulse-error counters must
+all end at zero, with every descriptor's status done. A symbol inside a run
+of symbols is not observed sample by sample, so a shift of that symbol alone
+is caught only by the energy check and the counters. The shorter runs check
+every sample position against the double-precision model.
+
+The run is about 98.4 million cycles and is listed in
+``dv/top/tb_top.release``, in the same format as ``tb_top.tests``, so CI does
+not pick it up. ``frames_short`` runs the same test for 1.2 million cycles in
+CI.
+
 ``+cycles=N`` changes the length of a run, counted from the locking pulse.
-The ``reconfig`` run needs a whole frame, about 5.2 million cycles, and takes
-about 50 s in the simulator. The others take 10 to 25 s each.
+The ``reconfig``, ``win_change`` and ``delay_change`` runs need a frame
+boundary, which comes no earlier than 4,981,277 cycles after the lock, so
+each takes 5.2 to 5.6 million cycles and 50 to 95 s in the simulator. The
+others take 10 to 40 s each when run alone. The 20-frame run takes about
+16 minutes.

@@ -6,6 +6,7 @@ class tba_axil_driver;
   int                 n_errors;
   bit                 check_effect = 1;
   int                 timeout = 2000;
+  longint             last_ar;  // AR handshake cycle of the last read
 
   function new(virtual tba_axil_if vif, virtual tba_ctl_if ctl);
     this.vif = vif;
@@ -133,6 +134,7 @@ class tba_axil_driver;
       end
       if (vif.arvalid && vif.arready) begin
         ar_at = ctl.cycle;
+        last_ar = ar_at;
         @(negedge vif.clk);
         vif.arvalid <= 1'b0;
       end else @(negedge vif.clk);

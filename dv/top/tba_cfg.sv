@@ -85,6 +85,13 @@ class tba_cfg;
     end
   endfunction
 
+  // Linear ramp of W taps, u1.15, a second table shape
+  function void set_window_linear(int c, int w);
+    win_len[c] = w;
+    for (int i = 0; i < 64; i++) win[c][i] = '0;
+    for (int i = 0; i < w; i++) win[c][i] = 16'($rtoi(32768.0 * (i + 0.5) / w + 0.5));
+  endfunction
+
   // Hann-windowed sinc of odd length, peak 1.0 in s1.14 at the centre tap
   function void set_cfr_pulse(int taps, real cutoff);
     int mid = taps / 2;
@@ -134,6 +141,8 @@ class tba_desc;
   bit              rd_err;          // the descriptor read answers SLVERR
   bit              grid_err[4];     // a grid read of that antenna answers SLVERR
   bit              wr_err;          // the status write answers SLVERR
+  bit              grid_late[4];    // the test holds that grid back past its deadline
+  bit              after_restart;   // posted after its ring was restarted
   bit [31:0]       final_status;    // status word when the entry was reused
   // model results
   int              exp_code;
@@ -155,3 +164,5 @@ class tba_desc;
     return w;
   endfunction
 endclass
+
+typedef tba_desc tba_desc_q[$];

@@ -19,6 +19,7 @@ class tba_ddr_model;
   bit [127:0] mem[longint unsigned];  // 16-byte words by address / 16
   bit         rd_err[longint unsigned];
   bit         wr_err[longint unsigned];
+  longint     hold_until[longint unsigned];  // a burst holding this word returns no beat before the cycle
 
   // back-pressure and latency settings
   int lat_min = 20;
@@ -35,6 +36,9 @@ class tba_ddr_model;
   int     max_writes;
   int     n_errors;
   int     n_unwritten;
+  int     n_held;
+  bit     record_beats;                    // keep the cycle of every read beat by word
+  longint beat_at[longint unsigned];
 
   // state
   tba_ddr_burst    rq[4][$];  // accepted reads by ID, in order
@@ -167,6 +171,7 @@ class tba_ddr_model;
 
     // R
     r_took = r_shown && vif.rready;
+    if (r_took && record_beats) beat_at[(r_cur.addr >> 4) + r_cur.beat] = ctl.cycle;
     if (r_took) begin
       n_r_beats++;
       r_cur.beat++;
@@ -223,6 +228,11 @@ class tba_ddr_model;
     if ((a & 4095) + 16 * b.len > 4096) error($sformatf("read burst %h + %0d beats crosses 4 KiB", a, b.len));
     if (b.id == 1 && (b.len != 4 || a[5:0] != 0)) error($sformatf("descriptor read %h len %0d", a, b.len));
     if (b.id > 1) error($sformatf("read with ID %0d", b.id));
+    for (int i = 0; i < b.len; i++)
+      if (hold_until.exists((a >> 4) + i) && hold_until[(a >> 4) + i] > b.ready) begin
+        b.ready = hold_until[(a >> 4) + i];
+        n_held++;
+      end
     // the same ID returns in order, so a burst waits for the one before it
     if (rq[b.id].size() > 0 && rq[b.id][$].ready > b.ready) b.ready = rq[b.id][$].ready;
     rq[b.id].push_back(b);

@@ -136,12 +136,13 @@ class tba_env;
   endtask
 
   // Counters, descriptor status, DAC samples and capture for one epoch
-  task finish(longint from, longint to, bit check_counters = 1, int cnt_offset[13] = '{default: 0});
+  task finish(longint from, longint to, bit check_counters = 1, int cnt_offset[13] = '{default: 0},
+              bit samples_kept = 1);
     bit [31:0] v[13];
     string names[13] = '{"missing_desc", "late_desc", "invalid_desc", "grid_late", "bus_err",
                          "late_sym", "pulse_err", "cfr_skip", "sat_fft", "sat_duc", "sat_mix",
                          "sat_cfr", "sat_dac"};
-    for (int c = 0; c < 2; c++) model.match(sw.descs[c], c);
+    for (int c = 0; c < 2; c++) model.match(all_descs(c), c);
     read_counters(v);
     for (int i = 0; i < 13; i++) begin
       int exp = model.cnt[i] + cnt_offset[i];
@@ -151,9 +152,9 @@ class tba_env;
     end
     check_status(to);
     check_regs();
-    sb.check(from, to);
+    if (samples_kept) sb.check(from, to, from <= model.frame_start(0));
     sb.report();
-    if (capture_dir != "") n_errors += tba_capture::write(capture_dir, model, mon, from, to);
+    if (samples_kept && capture_dir != "") n_errors += tba_capture::write(capture_dir, model, mon, from, to);
   endtask
 
   task check_regs();
@@ -164,11 +165,20 @@ class tba_env;
     if (v[1:0] != 2'b01) error($sformatf("REG_STATUS %h, expected locked and no commit pending", v));
   endtask
 
+  // Descriptors the model matches; after a ring abort the ring's earlier ones count too
+  function tba_desc_q all_descs(int c);
+    tba_desc_q q;
+    if (model.abort_at[c] >= 0) foreach (sw.old_descs[c][i]) q.push_back(sw.old_descs[c][i]);
+    foreach (sw.descs[c][i]) q.push_back(sw.descs[c][i]);
+    return q;
+  endfunction
+
   task check_status(longint to);
     int n = 0;
-    for (int c = 0; c < 2; c++)
-      for (int i = 0; i < sw.descs[c].size(); i++) begin
-        tba_desc   d = sw.descs[c][i];
+    for (int c = 0; c < 2; c++) begin
+      tba_desc_q q = all_descs(c);
+      for (int i = 0; i < q.size(); i++) begin
+        tba_desc   d = q[i];
         bit [31:0] st = sw.status_of(d);
         tba_sym    s = model.find(d);
         bit        settled;
@@ -183,11 +193,46 @@ class tba_env;
           continue;
         end
         if (st[7:0] != d.exp_code[7:0] || st[31] != 1'b1 || st[30:12] != '0 ||
-            ((d.exp_code == tba_pkg::DSTAT_DONE || d.exp_code == tba_pkg::DSTAT_BUS_ERR) && st[11:8] != d.exp_ants))
+            ((d.exp_code == tba_pkg::DSTAT_DONE || d.exp_code == tba_pkg::DSTAT_BUS_ERR ||
+              d.exp_code == tba_pkg::DSTAT_GRID_LATE) && st[11:8] != d.exp_ants))
           error($sformatf("descriptor car %0d ring %0d (sfn %0d sf %0d sym %0d): status %h, expected code %0d antennas %b",
                           c, d.ring_idx, d.sfn, d.sf, d.sym, st, d.exp_code, d.exp_ants));
       end
+    end
     $display("[env] descriptor status words checked: %0d", n);
+  endtask
+
+  // Checks [from, to) while the run goes on, in windows that overlap by more
+  // than the longest symbol, and drops the samples and grids already checked.
+  // The counters the model keeps are left as they were.
+  task check_on_the_fly(longint from, longint to, longint window = 1_000_000);
+    localparam longint OVERLAP = 50_000;
+    longint lo = from;
+    int     saved[13];
+    longint end_of_model = model.horizon;
+    while (lo < to) begin
+      longint hi = (lo + window < to) ? lo + window : to;
+      wait_until(hi + 16);
+      saved = model.cnt;
+      model.horizon = (hi + 200_000 < end_of_model) ? hi + 200_000 : end_of_model;
+      for (int c = 0; c < 2; c++) model.match(all_descs(c), c);
+      model.cnt = saved;
+      model.horizon = end_of_model;
+      sb.check(lo, hi, lo == from);
+      if (hi >= to) break;
+      lo = hi - OVERLAP;
+      while (mon.cyc_q.size() > 0 && mon.cyc_q[0] < lo) begin
+        void'(mon.cyc_q.pop_front());
+        void'(mon.iq_q.pop_front());
+      end
+      for (int c = 0; c < 2; c++)
+        foreach (model.syms[c][i]) begin
+          tba_sym s = model.syms[c][i];
+          if (s.start + 16 * 2560 + 4 * 63 >= lo) break;
+          if (s.desc != null) s.desc.grids.delete();
+        end
+      $display("[env] cycle %0d: checked up to %0d, %0d errors so far", ctl.cycle, hi, sb.n_errors);
+    end
   endtask
 
   // Cover points reached by this run, one line each

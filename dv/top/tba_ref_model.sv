@@ -28,6 +28,8 @@ class tba_ref_model;
   tba_sym  by_tag[2][int];
   int      cnt[13];       // expected event counters by evt_t bit
   int      n_served[2];
+  longint  abort_at[2] = '{-1, -1};  // update cycle of a ring abort
+  longint  run_again[2];             // update cycle of the enable that restarted the ring
 
   localparam int FRAME = 4915200;
 
@@ -108,9 +110,22 @@ class tba_ref_model;
     return sym_a < sym_b;
   endfunction
 
+  // Where a symbol lies against a ring abort of its carrier: 0 served as usual,
+  // 1 unsettled (its IFFT job may or may not have started), 2 zero without an
+  // event, 3 served from the ring after the restart
+  function int abort_band(tba_sym s);
+    longint t_out = s.start - tba_pkg::L_OUT;
+    if (abort_at[s.car] < 0) return 0;
+    if (t_out < abort_at[s.car] + tba_pkg::START_LEAD - 200) return 0;
+    if (t_out <= abort_at[s.car] + tba_pkg::LOOKAHEAD + 200) return 1;
+    if (s.deadline < run_again[s.car]) return 2;
+    return 3;
+  endfunction
+
   function void match(tba_desc descs[$], int c);
     int  k = 0;
     bit  have_l = 0;
+    bit  restarted = 0;
     int  l_sfn;
     int  l_sf;
     int  l_sym;
@@ -121,8 +136,24 @@ class tba_ref_model;
     end
     foreach (syms[c][i]) begin
       tba_sym s = syms[c][i];
+      int     band;
       if (!s.tx || s.deadline >= horizon) continue;
       s.desc = null;
+      s.why = "";
+      foreach (s.zero_ant[a]) s.zero_ant[a] = 0;
+      band = abort_band(s);
+      if (band == 1) continue;
+      if (band == 2) begin
+        s.why = "ring abort";
+        foreach (s.zero_ant[a]) s.zero_ant[a] = 1;
+        continue;
+      end
+      // the restarted ring forgets the last tag and reads only what was posted after it
+      if (band == 3 && !restarted) begin
+        restarted = 1;
+        have_l = 0;
+        while (k < descs.size() && !descs[k].after_restart) k++;
+      end
       forever begin
         tba_desc d;
         // rule 2: nothing left before the captured tail
@@ -215,6 +246,14 @@ class tba_ref_model;
         d.exp_ants[a] = 1'b1;
         d.exp_code = tba_pkg::DSTAT_BUS_ERR;
         cnt[4]++;
+      end
+    for (int a = 0; a < 4; a++)
+      if (d.grid_late[a] && !d.grid_err[a]) begin
+        s.zero_ant[a] = 1;
+        s.why = "grid late";
+        d.exp_ants[a] = 1'b1;
+        if (d.exp_code == tba_pkg::DSTAT_DONE) d.exp_code = tba_pkg::DSTAT_GRID_LATE;
+        cnt[3]++;
       end
     if (d.wr_err) cnt[4]++;
   endfunction

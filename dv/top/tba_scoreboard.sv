@@ -37,7 +37,8 @@ class tba_scoreboard;
     for (int c = 0; c < 2; c++)
       for (int i = 0; i < model.syms[c].size(); i++) begin
         tba_sym s = model.syms[c][i];
-        if (s.tx) begin
+        // a carrier at gain zero adds exact zeros, so its gate hides nothing
+        if (s.tx && model.bank(s.frame).gain[2*a+c] != 0) begin
           tba_interval g = new();
           g.lo = model.dac_start(s, a);
           g.hi = g.lo + 16 * s.gate_len;
@@ -69,8 +70,9 @@ class tba_scoreboard;
     return found ? tba_dac_monitor::lane(mon.iq_q[i], a) : 32'd0;
   endfunction
 
-  // Checks the DAC samples captured in [from, to) against the model
-  function void check(longint from, longint to);
+  // Checks the DAC samples captured in [from, to) against the model. A later
+  // window of a run checked piece by piece clears from_lock.
+  function void check(longint from, longint to, bit from_lock = 1);
     longint base = model.frame_start(0);
     int     first = mon.first_at(from);
     int     last = mon.first_at(to);
@@ -81,7 +83,7 @@ class tba_scoreboard;
       error($sformatf("no DAC sample between %0d and %0d", from, to));
       return;
     end
-    if (mon.cyc_q[first] > base)
+    if (from_lock && mon.cyc_q[first] > base)
       error($sformatf("DAC valid starts at %0d, after the first frame start %0d", mon.cyc_q[first], base));
     if (mon.cyc_q[first] <= model.p)
       error($sformatf("DAC valid at %0d, before the locking pulse %0d", mon.cyc_q[first], model.p));
@@ -98,9 +100,11 @@ class tba_scoreboard;
 
     // exact zeros wherever no gate is open
     for (int a = 0; a < 4; a++) begin
+      int k = 0;
       gates(a, g[a]);
       for (int i = first; i < last; i++) begin
-        if (!open_at(g[a], mon.cyc_q[i])) begin
+        while (k < g[a].size() && g[a][k].hi <= mon.cyc_q[i]) k++;
+        if (!(k < g[a].size() && g[a][k].lo <= mon.cyc_q[i])) begin
           n_checked_zero++;
           if (tba_dac_monitor::lane(mon.iq_q[i], a) != 0)
             error($sformatf("antenna %0d cycle %0d (+%0d from frame 0): %h outside every gate",
@@ -118,10 +122,12 @@ class tba_scoreboard;
         for (int a = 0; a < 4; a++) begin
           longint st = model.dac_start(s, a);
           longint en = st + 16 * s.gate_len;
-          bit     nz = !s.zero_ant[a] && s.desc != null && model.grid_nonzero(s, a);
+          bit     nz;
           bit     found;
           bit [31:0] v;
           if (st < mon.cyc_q[first] || en + 64 > mon.cyc_q[last-1]) continue;
+          nz = !s.zero_ant[a] && s.desc != null && model.bank(s.frame).gain[2*a+c] != 0 &&
+               model.grid_nonzero(s, a);
           // first sample after a gap
           if (nz && s.win_len == 0 && !open_at(g[a], st - 4)) begin
             v = sample(st, a, found);
@@ -171,7 +177,7 @@ class tba_scoreboard;
     for (int k = 0; k < model.syms[c].size(); k++) begin
       tba_sym s = model.syms[c][k];
       longint st;
-      if (!s.tx) continue;
+      if (!s.tx || model.bank(s.frame).gain[2*a+c] == 0) continue;
       st = model.dac_start(s, a);
       if (st < hi && st + 16 * s.gate_len > lo) return 1;
     end

@@ -13,6 +13,7 @@ class tba_sw_model;
   int              mod_order = 0;   // 0 random per descriptor, else 2, 4 or 6 bits
   int              amplitude = 4096;  // RMS of a grid value, s2.13
   bit              stop;            // abandon posting, before a block reset
+  bit              hold[2];         // abandon posting on one ring, before its abort
   tba_desc         owner[2][int];   // last descriptor placed in each ring entry
   tba_desc         old_descs[2][$]; // posted before the last restart
 
@@ -140,9 +141,9 @@ class tba_sw_model;
   // Wait for ring space by the head rule, then place the descriptor and ring the doorbell
   task post(tba_desc d, bit ring_bell = 1);
     int c = d.car;
-    if (stop) return;
+    if (stop || hold[c]) return;
     while ((tail[c] + 1) % ring_size[c] == head[c]) begin
-      if (stop) return;
+      if (stop || hold[c]) return;
       read_head(c);
       if ((tail[c] + 1) % ring_size[c] == head[c]) repeat (poll_gap) @(negedge ctl.clk);
     end
@@ -171,7 +172,7 @@ class tba_sw_model;
     d.posted = 1;
     descs[c].push_back(d);
     n_posted[c]++;
-    if (ring_bell && !stop) ring(c, d);
+    if (ring_bell && !stop && !hold[c]) ring(c, d);
   endtask
 
   task ring(int c, tba_desc d);
