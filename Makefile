@@ -11,7 +11,7 @@ MODEL_LIST  := rtl/tba_models.f
 TOP         := tba_top
 VLT_WAIVERS := rtl/lint/verilator.vlt
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
+.PHONY: all ci timing20 lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
         coverage formal synth pnr mutants clean
 
 all: lint elab test
@@ -51,6 +51,11 @@ test-verilator:
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+# 20-FRAME TIMING (about 98 million cycles, before a release)
+timing20:
+	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
+	    --list release --timeout 7200 --out $(BUILD)/release tb_top
 
 # COVERAGE (Verilator line and branch points of the RTL, merged over every run)
 coverage:

@@ -15,12 +15,14 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_LINE = re.compile(r"^\s*RESULT: PASS\b", re.MULTILINE)
 
 
-def discover(filters):
+def discover(filters, list_name="tests"):
     runs = []
     for flist in sorted(ROOT.glob("dv/**/tb_*.f")):
         top = flist.stem
-        tests_file = flist.with_suffix(".tests")
+        tests_file = flist.with_suffix("." + list_name)
         entries = []
+        if not tests_file.exists() and list_name != "tests":
+            continue
         if tests_file.exists():
             for line in tests_file.read_text().splitlines():
                 line = line.split("#", 1)[0].strip()
@@ -142,6 +144,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--list", default="tests",
+                        help="suffix of the run lists: tests for CI, release before a release")
     parser.add_argument("--verilator-flags", default="")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage and keep one data file a run")
@@ -152,7 +156,7 @@ def main():
         raise SystemExit("no simulator command given")
     outdir = ROOT / args.out / args.label
     outdir.mkdir(parents=True, exist_ok=True)
-    runs = discover(args.filters)
+    runs = discover(args.filters, args.list)
     if not runs:
         print("no test found")
         return 1
