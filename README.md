@@ -52,19 +52,43 @@ DAC sample ports. Everything runs on one 491.52 MHz clock.
 
 ## Building and testing
 
-The test command is
+The test command, which CI runs, is
 
 ```
-make lint elab test
+make ci
 ```
 
-`make lint` runs Verilator and slang on the design, `make elab` runs the
-synthesis tool's design lint, and `make test` runs the model self-tests and
-every testbench in the team's simulator and in Verilator. The machine needs the
-tools listed in `tools/README.rst`, Python 3 with the packages of
-`requirements-dev.txt`, and `FLOW_HOME` pointing at the OpenROAD flow scripts
-for `make synth`.
+It runs, in order:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the design, waivers in `rtl/lint/verilator.vlt` with their reasons |
+| `make elab` | the synthesis tool's design lint: no latch, combinational loop, undriven or multiply driven net |
+| `make test` | the model self-tests, then every unit and top-level testbench in the team's simulator and again in Verilator from a random initial state, with coverage counting |
+| `make coverage` | line and branch coverage of the RTL merged over all Verilator runs, against 90 % |
+| `make formal` | SymbiYosys proofs of the page allocator and of the scheduler's progress |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+
+Before a release, `make timing20` runs the 20-frame timing test, `make synth`
+synthesizes the whole design and reports its storage, and `make pnr`,
+`make equiv` and `make gatesim` lay out every unit, prove each routed netlist
+equal to its RTL and run the synthesized top from an unknown state. Layout
+runs unit by unit at full size from `syn/config.mk` and `syn/tba.sdc`.
+
+The machine needs the tools listed in `tools/README.rst`, Python 3 with the
+packages of `requirements-dev.txt` (CI installs them), and `FLOW_HOME`
+pointing at the OpenROAD flow scripts for the implementation targets.
 
 ## Measured results
 
-Results are filled in from the make targets that measured them.
+| Target | Figure | Make target |
+|---|---|---|
+| Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.1 to 70.2 dB per antenna (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
+| CFR at an 8 dB threshold | PAPR at 1e-4 8.03 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.40 % per carrier (at most 5 %) | `make test` (`tb_top:cfr_papr`) |
+| Storage | 1,071,720 bits (at most 1.1 Mbit) | `make synth` |
+| Synthesis of the whole design at the slow corner | 260,406 cells, +1 ps estimated setup slack at 491.52 MHz | `make synth` |
+| Unit layouts at both corners | 11 of 12 units meet setup and hold; `tba_cpw` misses hold (see known issues) | `make pnr` |
+| Routed netlists against RTL | all 12 units proved equal | `make equiv` |
+| IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
+
+Open items are listed in `doc/known_issues.rst`.
