@@ -1,9 +1,12 @@
+# Page allocator at eight pages and two pages per job: no page given twice,
+# none freed twice, every page exactly once in the free list, the staging set
+# or the owned set. k-induction, an unbounded proof; it closes at depth 2.
 [options]
 mode prove
-depth 12
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -U SYNTHESIS tba_sched_pages.sv tba_sched_pages_fv.sv --top tba_sched_pages_fv

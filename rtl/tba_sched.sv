@@ -4,7 +4,8 @@ module tba_sched
 #(
     parameter int unsigned GRID_LEAD_CYC  = GRID_LEAD,
     parameter int unsigned START_LEAD_CYC = START_LEAD,
-    parameter int unsigned POOL_PAGES     = N_PAGE
+    parameter int unsigned POOL_PAGES     = N_PAGE,
+    parameter int unsigned TIME_W         = $bits(cyc_t)  // deadline and order compare width
 ) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
@@ -48,9 +49,17 @@ module tba_sched
   localparam int unsigned N_SYM = N_CAR * N_SEQ;
   localparam int unsigned SYM_W = $clog2(N_SYM);
 
+  // Deadlines and the start order use the low TIME_W bits of the output
+  // time. The product compares all of them, a formal harness fewer.
+  typedef logic [TIME_W-1:0] tm_t;
+
+  function automatic logic tm_before(tm_t a, tm_t b);
+    return $signed(a - b) < 0;
+  endfunction
+
   // The issue limit sits two cycles before the start deadline so that a job
   // chosen on the last allowed cycle is still taken by T - START_LEAD.
-  localparam cyc_t START_LIMIT = cyc_t'(START_LEAD_CYC + 2);
+  localparam tm_t START_LIMIT = tm_t'(START_LEAD_CYC + 2);
 
   typedef enum logic [2:0] {
     JOB_FREE,
@@ -68,7 +77,7 @@ module tba_sched
   endfunction
 
   // INPUT REGISTERS
-  cyc_t                  now_r;
+  tm_t                   now_r;
   logic                  flush_r;
   logic                  flushing_r;
   logic      [N_CAR-1:0] abort_r;
@@ -109,7 +118,7 @@ module tba_sched
   end
 
   always_ff @(posedge i_clk) begin
-    now_r       <= i_out_time;
+    now_r       <= tm_t'(i_out_time);
     rec_r       <= i_rec;
     desc_r      <= i_desc_res;
     grid_done_r <= i_grid_done;
@@ -125,8 +134,8 @@ module tba_sched
 
   // SYMBOL TABLE
   cyc_t         [N_SYM-1:0]            sym_t_r;
-  cyc_t         [N_SYM-1:0]            sym_grid_dl_r;
-  cyc_t         [N_SYM-1:0]            sym_start_dl_r;
+  tm_t          [N_SYM-1:0]            sym_grid_dl_r;
+  tm_t          [N_SYM-1:0]            sym_start_dl_r;
   logic         [N_SYM-1:0][      9:0] sym_cp_len_r;
   logic         [N_SYM-1:0][     11:0] sym_gate_len_r;
   logic         [N_SYM-1:0]            sym_last_tx_r;
@@ -170,8 +179,8 @@ module tba_sched
   always_ff @(posedge i_clk) begin
     if (create) begin
       sym_t_r[new_sym]         <= rec_r.t_start;
-      sym_grid_dl_r[new_sym]   <= rec_r.t_start - cyc_t'(GRID_LEAD_CYC);
-      sym_start_dl_r[new_sym]  <= rec_r.t_start - START_LIMIT;
+      sym_grid_dl_r[new_sym]   <= tm_t'(rec_r.t_start) - tm_t'(GRID_LEAD_CYC);
+      sym_start_dl_r[new_sym]  <= tm_t'(rec_r.t_start) - START_LIMIT;
       sym_cp_len_r[new_sym]    <= rec_r.cp_len;
       sym_gate_len_r[new_sym]  <= rec_r.gate_len;
       sym_last_tx_r[new_sym]   <= rec_r.last_tx;
@@ -268,22 +277,22 @@ module tba_sched
       start_due_r <= '0;
     end else begin
       for (int sym = 0; sym < N_SYM; sym++) begin
-        grid_due_r[sym]  <= !time_before(now_r, sym_grid_dl_r[sym]) && due_armed[sym];
-        start_due_r[sym] <= !time_before(now_r, sym_start_dl_r[sym]) && due_armed[sym];
+        grid_due_r[sym]  <= !tm_before(now_r, sym_grid_dl_r[sym]) && due_armed[sym];
+        start_due_r[sym] <= !tm_before(now_r, sym_start_dl_r[sym]) && due_armed[sym];
       end
     end
   end
 
   // EARLIEST-DEADLINE HEAD
   logic    [N_CAR-1:0][N_SEQ-1:0][N_ANT-1:0] wait_map;
-  cyc_t    [N_CAR-1:0][N_SEQ-1:0]            t_map;
+  tm_t     [N_CAR-1:0][N_SEQ-1:0]            t_map;
   logic                                      head_valid;
   job_id_t                                   head;
 
   always_comb begin
     for (int car = 0; car < N_CAR; car++) begin
       for (int seq = 0; seq < N_SEQ; seq++) begin
-        t_map[car][seq] = sym_t_r[car*N_SEQ+seq];
+        t_map[car][seq] = tm_t'(sym_t_r[car*N_SEQ+seq]);
         for (int ant = 0; ant < N_ANT; ant++) begin
           wait_map[car][seq][ant] = (state_r[(ant*N_CAR+car)*N_SEQ+seq] == JOB_WAIT);
         end
@@ -291,7 +300,9 @@ module tba_sched
     end
   end
 
-  tba_sched_edf u_edf (
+  tba_sched_edf #(
+      .TIME_W(TIME_W)
+  ) u_edf (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_wait      (wait_map),
@@ -595,14 +606,14 @@ module tba_sched
   // ASSERTIONS
 `ifndef SYNTHESIS
 
-  function automatic cyc_t start_deadline(job_id_t job);
-    return sym_t_r[sym_of(job)] - cyc_t'(START_LEAD_CYC);
+  function automatic tm_t start_deadline(job_id_t job);
+    return tm_t'(sym_t_r[sym_of(job)]) - tm_t'(START_LEAD_CYC);
   endfunction
 
   // No waiting job has a start deadline already behind the output time
   function automatic logic waits_in_time();
     for (int job = 0; job < N_JOB; job++) begin
-      if (state_r[job] == JOB_WAIT && time_before(start_deadline(JOB_W'(job)), i_out_time))
+      if (state_r[job] == JOB_WAIT && tm_before(start_deadline(JOB_W'(job)), tm_t'(i_out_time)))
         return 1'b0;
     end
     return 1'b1;
@@ -610,14 +621,14 @@ module tba_sched
 
   // The started job has the earliest start time, ties to the lower stream
   function automatic logic head_is_earliest(job_id_t id);
-    cyc_t t_head;
-    t_head = sym_t_r[sym_of(id)];
+    tm_t t_head;
+    t_head = tm_t'(sym_t_r[sym_of(id)]);
     for (int job = 0; job < N_JOB; job++) begin
       job_id_t other;
       other = JOB_W'(job);
       if (state_r[job] == JOB_WAIT && other != id) begin
-        if (time_before(sym_t_r[sym_of(other)], t_head)) return 1'b0;
-        if (sym_t_r[sym_of(other)] == t_head && other.stream < id.stream) return 1'b0;
+        if (tm_before(tm_t'(sym_t_r[sym_of(other)]), t_head)) return 1'b0;
+        if (tm_t'(sym_t_r[sym_of(other)]) == t_head && other.stream < id.stream) return 1'b0;
       end
     end
     return 1'b1;
@@ -636,7 +647,25 @@ module tba_sched
     return 1'b1;
   endfunction
 
+  // Waiting symbols of one carrier have rising start times in table order
+  function automatic logic waits_in_order();
+    for (int car = 0; car < N_CAR; car++) begin
+      for (int older = 0; older < N_SEQ; older++) begin
+        for (int newer = 0; newer < N_SEQ; newer++) begin
+          if ((|wait_map[car][older]) && (|wait_map[car][newer])
+              && (SEQ_W'(older - next_seq_r[car]) < SEQ_W'(newer - next_seq_r[car]))
+              && !tm_before(
+                  t_map[car][older], t_map[car][newer]
+              ))
+            return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   logic in_time_ok;
+  logic wait_order_ok;
   logic deadlines_ok;
   logic edf_ok;
   logic grid_owner_ok;
@@ -647,11 +676,13 @@ module tba_sched
     in_time_ok   = waits_in_time();
     deadlines_ok = 1'b1;
     for (int sym = 0; sym < N_SYM; sym++) begin
-      if (sym_live[sym] && (sym_start_dl_r[sym] != sym_t_r[sym] - START_LIMIT)) deadlines_ok = 1'b0;
+      if (sym_live[sym] && (sym_start_dl_r[sym] != tm_t'(sym_t_r[sym]) - START_LIMIT))
+        deadlines_ok = 1'b0;
     end
     edf_ok        = head_is_earliest(head);
     grid_owner_ok = one_grid_per_stream();
-    taken_in_time = !time_before(start_deadline(start_r.id), i_out_time);
+    wait_order_ok = waits_in_order();
+    taken_in_time = !tm_before(start_deadline(start_r.id), tm_t'(i_out_time));
   end
 
 `ifdef FORMAL
@@ -682,6 +713,10 @@ module tba_sched
   a_edf_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> edf_ok)
   else $error("tba_sched: job %0d started out of deadline order", head);
+
+  a_wait_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_order_ok)
+  else $error("tba_sched: waiting symbols of a carrier out of start order");
 
   a_slot_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grid_owner_ok)

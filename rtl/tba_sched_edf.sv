@@ -1,17 +1,25 @@
 // Earliest-deadline choice of the next IFFT job, pipelined over two stages.
 module tba_sched_edf
   import tba_pkg::*;
-(
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic    [N_CAR-1:0][N_SEQ-1:0][N_ANT-1:0] i_wait,        // job waits for its start
-    input  logic    [N_CAR-1:0][SEQ_W-1:0]            i_next_seq,    // oldest table position
-    input  cyc_t    [N_CAR-1:0][N_SEQ-1:0]            i_t_start,
-    output logic                                      o_head_valid,
-    output job_id_t                                   o_head
+#(
+    parameter int unsigned TIME_W = $bits(cyc_t)
+) (
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic    [N_CAR-1:0][N_SEQ-1:0][ N_ANT-1:0] i_wait,        // job waits for its start
+    input  logic    [N_CAR-1:0][SEQ_W-1:0]             i_next_seq,    // oldest table position
+    input  logic    [N_CAR-1:0][N_SEQ-1:0][TIME_W-1:0] i_t_start,
+    output logic                                       o_head_valid,
+    output job_id_t                                    o_head
 );
 
   localparam int unsigned ANT_W = $clog2(N_ANT);
+
+  typedef logic [TIME_W-1:0] tm_t;
+
+  function automatic logic tm_before(tm_t a, tm_t b);
+    return $signed(a - b) < 0;
+  endfunction
 
   // STAGE 1: oldest waiting symbol and lowest antenna per carrier
   logic [N_CAR-1:0]                       cand_valid;
@@ -20,7 +28,7 @@ module tba_sched_edf
   logic [N_CAR-1:0]                       cand_valid_r;
   logic [N_CAR-1:0][ANT_W-1:0]            cand_ant_r;
   logic [N_CAR-1:0][SEQ_W-1:0]            cand_seq_r;
-  cyc_t [N_CAR-1:0]                       cand_t_r;
+  tm_t  [N_CAR-1:0]                       cand_t_r;
 
   // Positions from the next write slot onwards go from oldest to newest
   logic [N_CAR-1:0][N_SEQ-1:0][SEQ_W-1:0] age_seq;
@@ -74,7 +82,7 @@ module tba_sched_edf
   job_id_t head_r;
 
   // Streams 2a and 2a'+1: carrier 0 has the lower number when a <= a'
-  assign pick_car1 = cand_valid_r[1] && (!cand_valid_r[0] || time_before(
+  assign pick_car1 = cand_valid_r[1] && (!cand_valid_r[0] || tm_before(
       cand_t_r[1], cand_t_r[0]
   ) || ((cand_t_r[1] == cand_t_r[0]) && (cand_ant_r[1] < cand_ant_r[0])));
 

@@ -114,11 +114,109 @@ full-load run, aligned carriers included. Jobs then wait for pages, and the
 latest start we measured was T - 9,218, well before the start deadline of
 T - 4,384.
 
-SymbiYosys proves the allocator at eight pages and two pages per job (no page
-given twice, none freed twice, every page exactly once in the free list, the
-staging set or the owned set) by k-induction. Scheduler progress (no job
-waits past its start deadline, which is GRID_LEAD - START_LEAD after its grid
-deadline) is run on the full job table with a grid lead of 24 cycles, a start
-lead of 8 and a 16-page pool. Its base case passed to depth 8; the induction
-step and a 48-step bounded run had not finished when this was written, so
-progress is not yet proved.
+Formal proofs
+~~~~~~~~~~~~~
+
+SymbiYosys runs two proofs from ``formal/``, both by k-induction and so
+unbounded. A base case of depth N checks the first N cycles after reset, and
+the induction step covers every later cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - instance
+     - properties
+     - engine, depth
+   * - ``pages``
+     - allocator alone, 8 pages, 2 pages per job, free and return inputs
+       unconstrained
+     - no page given twice, a page pushed only while owned, every page
+       exactly once in the free list, the staging set or the owned set, list
+       pointers consistent, owned plus free equals the pool
+     - smtbmc bitwuzla, 2
+   * - ``progress``, task ``prove``
+     - tba_sched with the 32-job table, 32-bit output time and the product
+       leads (grid 21,504, start 4,384, records up to 65,536 cycles ahead)
+     - no job waits past T - START_LEAD, a start is taken by T - START_LEAD,
+       stored start deadlines match their symbol time
+     - smtbmc bitwuzla, 6
+   * - ``progress``, task ``short``
+     - as ``prove`` with grid lead 6, start lead 2, records 5 to 10 cycles
+       ahead, so the base case reaches jobs at their start deadline
+     - the same three
+     - smtbmc bitwuzla, 7
+   * - ``progress``, task ``cover``
+     - as ``short``
+     - reached: a start (step 6), a grid-late and a start-late zero job
+       (step 7)
+     - smtbmc bitwuzla, 12
+   * - ``progress``, task ``order``
+     - as ``short`` with the deadline-order choice kept, records exactly 10
+       cycles ahead and ``TIME_W`` = 8
+     - every start has the earliest start time of all waiting jobs, ties to
+       the lower stream, and the three progress properties
+     - smtbmc bitwuzla, 5
+
+The allocator harness takes a staging set only when it is full, so its
+``p_take_ready`` holds by assumption. In tba_sched the start condition
+includes ``pages_ready``, and ``a_take_ready`` checks it in simulation.
+
+In the progress proof the hand-off and the page allocator are cut out, and
+so is the deadline-order choice except in ``order``. Their outputs become
+free inputs, so the proof holds whatever head, hand-off or staging set they
+offer, and their own checks are left to the allocator proof and to
+simulation. The environment is constrained as follows, and every other input
+is free:
+
+- the output time counts up by one each cycle and wraps at 2^32
+- a record arrives between START_LEAD + 3 cycles and the look-ahead before
+  its start, in any order and in any cycle, so the proof covers more than the
+  timer's fixed look-ahead
+- a job start is taken in the cycle it is offered, which tba_sched asserts
+  in simulation
+
+START_LEAD + 3 is the least record lead for which the two-cycle deadline
+pipeline can still zero a job in time. With START_LEAD + 2 the ``short``
+task fails at step 5, and a start limit one cycle later than
+T - START_LEAD - 2 fails at step 6. We ran both to check that the proof can
+fail.
+
+The start order holds only for records in time order, which the timer
+guarantees by issuing each record exactly the look-ahead before its start, so
+``order`` assumes exactly that. Its induction needs four lemmas, asserted in
+the harness: the registered output time, the start time of a pending record,
+a waiting symbol's start between START_LEAD and the look-ahead ahead, and
+waiting symbols of one carrier with rising start times in table order. To
+keep the solver fast this task builds tba_sched with ``TIME_W`` = 8, the
+width of the deadline and order comparisons, which is 32 in the product.
+With 32 bits the same induction had not finished after five minutes.
+Records come one per cycle, so no two symbols share a start time and only
+the tie among the antennas of one symbol is exercised. With the carrier
+comparison of the choice reversed, the ``order`` induction fails.
+
+The proofs do not cover the hand-off order per stream or the
+one-grid-per-stream rule. Those are concurrent assertions in the RTL,
+checked in every tb_sched run. Each formal property above is also written
+there as a concurrent assertion (``a_start_in_time``, ``a_taken_in_time``,
+``a_deadlines_kept``, ``a_edf_order``, ``a_wait_order``, ``a_take_ready``,
+``a_given_once``, ``a_push_owned``, ``a_none_lost``, ``a_list_ok``,
+``a_count``), so tb_sched checks them in simulation at full size. The lemmas
+on the output time, the pending record and the start window describe the
+harness environment and have no simulation form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time
+   * - ``pages``
+     - PASS
+     - 9 s
+   * - ``progress`` tasks ``prove``, ``short``, ``cover``, ``order``
+     - PASS, PASS, PASS (3 of 3 reached), PASS
+     - 69 s, 81 s, 24 s, 68 s, run side by side
+   * - ``make formal``
+     - PASS
+     - 93 s on the 8-core machine with other jobs running (load 10 to 19)
