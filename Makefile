@@ -73,7 +73,7 @@ formal-%:
 	@mkdir -p $(BUILD)/formal
 	@rm -rf $(BUILD)/formal/$*
 	cd formal && sby -f --prefix ../$(BUILD)/formal/$* $*.sby > ../$(BUILD)/formal/$*.log 2>&1 \
-	    || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }
+	    || { tail -n 20 ../$(BUILD)/formal/$*.log; exit 1; }
 	@grep -E "DONE \(" $(BUILD)/formal/$*.log
 	@! grep -E "DONE \((FAIL|UNKNOWN|TIMEOUT|ERROR)" $(BUILD)/formal/$*.log
 

@@ -48,8 +48,8 @@ covers it. A row whose covering test does not exist yet says so.
        T - START_LEAD, zeroes a job that can no longer finish and counts a
        late symbol.
      - unit runs ``tb_sched:early_grids_aligned`` and
-       ``tb_sched:early_grids_stalls``. The progress proof
-       ``formal/progress.sby`` has not finished, see the known issues
+       ``tb_sched:early_grids_stalls``, and the progress proof
+       ``formal/progress.sby`` (``make formal``)
    * - R4
      - A grid is late with two bursts in flight. The job turns zero but its
        slot only freed on the IFFT read, so every later fetch of the stream
