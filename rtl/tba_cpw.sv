@@ -121,6 +121,11 @@ module tba_cpw
     return (index == ENTRY_W'(N_ENTRY - 1)) ? '0 : index + 1'b1;
   endfunction
 
+  // Entry indexes never reach 3; reading 3 as entry 2 keeps every read inside the array
+  function automatic logic [ENTRY_W-1:0] entry_sel(logic [ENTRY_W-1:0] index);
+    return index[1] ? ENTRY_W'(N_ENTRY - 1) : {1'b0, index[0]};
+  endfunction
+
   always_comb begin
     for (int s = 0; s < N_STREAM; s++) begin
       for (int e = 0; e < N_ENTRY; e++) begin
@@ -136,7 +141,7 @@ module tba_cpw
   logic                play_drop;
 
   assign play_stream  = i_play.id.stream;
-  assign o_play_ready = i_rst_n && !occupied[play_stream][wr_ptr_r[play_stream]];
+  assign o_play_ready = i_rst_n && !occupied[play_stream][entry_sel(wr_ptr_r[play_stream])];
   assign play_fire    = i_play_valid && o_play_ready;
   assign play_late    = $signed(i_play.t_start - deadline_r) < 0;
   assign play_drop    = i_flush;
@@ -168,8 +173,8 @@ module tba_cpw
   always_ff @(posedge i_clk) begin
     s1_stream_r <= stream0;
     s1_entry_r  <= rd_ptr_r[stream0];
-    s1_head_r   <= playable_r[stream0][rd_ptr_r[stream0]];
-    s1_sym_r    <= entry_r[stream0][rd_ptr_r[stream0]];
+    s1_head_r   <= playable_r[stream0][entry_sel(rd_ptr_r[stream0])];
+    s1_sym_r    <= entry_r[stream0][entry_sel(rd_ptr_r[stream0])];
     s1_time_r   <= ahead_r[31:4];
     s1_sof_r    <= sof_window;
     s1_frame_r  <= frame_start;
@@ -424,7 +429,7 @@ module tba_cpw
     if (!i_rst_n) begin
       seq_mask_r <= '0;
     end else if (seq_move) begin
-      seq_mask_r <= release_r[pick_stream][pick_entry];
+      seq_mask_r <= release_r[pick_stream][entry_sel(pick_entry)];
     end else if (seq_emit) begin
       seq_mask_r[seq_pick] <= 1'b0;
     end
@@ -432,7 +437,7 @@ module tba_cpw
 
   always_ff @(posedge i_clk) begin
     if (seq_move) begin
-      seq_pages_r <= entry_r[pick_stream][pick_entry].pages;
+      seq_pages_r <= entry_r[pick_stream][entry_sel(pick_entry)].pages;
     end
   end
 
@@ -461,6 +466,8 @@ module tba_cpw
       wr_ptr_r   <= '0;
     end else begin
       for (int s = 0; s < N_STREAM; s++) begin
+        logic stage3_playable;
+        stage3_playable = playable_r[s][entry_sel(s3_entry_r)];
         for (int e = 0; e < N_ENTRY; e++) begin
           logic                     head3;
           logic [PAGES_PER_SYM-1:0] held_left;
@@ -488,7 +495,7 @@ module tba_cpw
         if (i_flush) begin
           rd_ptr_r[s] <= wr_ptr_r[s];
         end else if (update3 && s3_expired_r && (s3_flags_r.stream == STREAM_W'(s))
-                     && playable_r[s][s3_entry_r]) begin
+                     && stage3_playable) begin
           rd_ptr_r[s] <= next_entry(rd_ptr_r[s]);
         end
       end
@@ -715,6 +722,13 @@ module tba_cpw
     (live_r[ST_WIN] && (32'(gain_r[ST_WIN-5-1][0]) + 32'(gain_r[ST_WIN-5-1][1]) <= 32'h8000)
      && (32'(gain_r[ST_WIN-5-1][2]) <= 32'h8000)) |-> ##7 !window_sat)
   else $error("tba_cpw: window saturated with gains within one");
+
+  for (genvar s = 0; s < N_STREAM; s++) begin : g_entry_range
+    a_entry_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(rd_ptr_r[s]) < N_ENTRY) && (32'(wr_ptr_r[s]) < N_ENTRY))
+    else $error("tba_cpw: stream %0d queue pointer beyond its entries", s);
+  end
 `endif
 
 endmodule

@@ -120,8 +120,9 @@ module tba_sched_pages #(
   end
 
   always_ff @(posedge i_clk) begin
+    // The read pointer stays below N_PAGES; the guard only makes that visible to synthesis
     if (pop) begin
-      stage_r[hole_idx] <= list_r[rd_ptr_r];
+      stage_r[hole_idx] <= (32'(rd_ptr_r) < N_PAGES) ? list_r[rd_ptr_r] : '0;
     end
   end
 
@@ -139,6 +140,11 @@ module tba_sched_pages #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+
+  a_list_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(rd_ptr_r) < N_PAGES) && (32'(wr_ptr_r) < N_PAGES))
+  else $error("tba_sched_pages: free list pointer beyond %0d pages", N_PAGES);
 
   // Copies of a page in the list, the staging set and the owned set
   function automatic int unsigned copies(int unsigned page);
@@ -230,6 +236,10 @@ module tba_sched_pages #(
     $error(
         "tba_sched_pages: page %0d freed but not owned", i_free_valid ? i_free_page : i_ret_page
     );
+
+  a_push_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> owned_r[push_page])
+  else $error("tba_sched_pages: page %0d pushed to the free list while not owned", push_page);
 
   a_none_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) changed_r |-> census_ok)

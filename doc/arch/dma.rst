@@ -147,8 +147,10 @@ reuse          rings of 2 and 3 entries, 1 to 4 RBs, buffers reused at once
 abort          abort with three grid bursts in flight, drain, restart; abort
                with an open symbol (ok = 0, no event); abort with a descriptor
                read in flight and an enable edge while aborting
-abort_nozero   the abort test with no job zeros from the scheduler stand-in:
-               a stopped ring must free its slots by itself, no grid late
+abort_nozero   the abort test with the scheduler stand-in's zeros withheld for
+               every grid not yet delivered: a stopped ring must free those
+               slots by itself, no grid late (a delivered grid keeps its slot
+               until the IFFT read or a zero, so it still gets its zero)
 flush          relock flush with a fetched, unmatched descriptor (status
                aborted), rings idle, fresh start with new tags
 flush_early    enable edge and new descriptors right after the flush: no ring

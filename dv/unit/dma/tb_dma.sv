@@ -268,6 +268,7 @@ module tb_dma;
   int        job_sym[N_STREAM][4];
   int        zjob_sym[N_STREAM][4];  // job zeroed for a late grid, its done may still race in
   longint    zjob_cyc[N_STREAM][4];
+  int        quiet_sym[N_STREAM][4];  // job dropped at an abort with its zero withheld
   logic [127:0] grid_snap[N_STREAM][4][MAX_RB][3];
 
   function automatic longint desc_addr(int c, int entry);
@@ -612,6 +613,7 @@ module tb_dma;
           for (int a = 0; a < 4; a++) begin
             if (job_sym[2*a+res.car][res.seq] >= 0) fail("job table entry still busy");
             job_sym[2*a+res.car][res.seq] = si;
+            quiet_sym[2*a+res.car][res.seq] = -1;
             grid_err_expected[2*a+res.car][res.seq] = 1'b0;
           end
         end else if ($urandom_range(0, 1) == 0) begin
@@ -671,6 +673,14 @@ module tb_dma;
         // delivered just before the zero reached the DMA: counts as delivered
         syms[zjob_sym[s][done_id.seq]].done[a] = 1'b1;
         n_done_race++;
+      end else if (si < 0 && quiet_sym[s][done_id.seq] >= 0) begin
+        // delivered while the abort was on its way to the DMA: the slot now needs the zero
+        job_zero_t z;
+        z.id     = done_id;
+        z.reason = ZERO_ABORT;
+        zero_q.push_back(z);
+        syms[quiet_sym[s][done_id.seq]].done[a] = 1'b1;
+        quiet_sym[s][done_id.seq] = -1;
       end else if (si < 0) begin
         fail("grid done for an unknown job");
       end else if (!syms[si].skip) begin
@@ -733,8 +743,11 @@ module tb_dma;
               z.id.stream = STREAM_W'(s);
               z.id.seq = SEQ_W'(q);
               z.reason = ZERO_ABORT;
-              // with +abort_nozero the jobs are dropped silently: a stopped ring frees its slots
-              if (!abort_nozero) zero_q.push_back(z);
+              // With +abort_nozero the zeros of grids not yet delivered are withheld, so a
+              // stopped ring must free those slots by itself. A delivered grid keeps its slot
+              // until the IFFT read or a zero, so its zero is sent as the scheduler would.
+              if (!abort_nozero || syms[si].done[a]) zero_q.push_back(z);
+              else quiet_sym[s][q] = si;
               syms[si].zeroed[a] = 1'b1;
               syms[si].zreason[a] = ZERO_ABORT;
               job_sym[s][q] = -1;
@@ -977,6 +990,7 @@ module tb_dma;
       for (int q = 0; q < 4; q++) begin
         job_sym[s][q] = -1;
         zjob_sym[s][q] = -1;
+        quiet_sym[s][q] = -1;
       end
     end
     ifft_s = -1;

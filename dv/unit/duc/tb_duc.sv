@@ -48,6 +48,7 @@ module tb_duc;
   int     sat_expected = 0;
   int     sat_seen = 0;
   bit     running = 1'b0;
+  bit     reset_seen = 1'b0;  // an edge with reset asserted has passed
   longint out_time = 0;
   bit     load_time = 1'b0;  // restart output time at the next edge
   int     pre_now = PRE;  // input samples between the lock and the frame start
@@ -189,7 +190,9 @@ module tb_duc;
         end
       end
     end
-    if (evt.sat_duc) sat_seen++;
+    // The event output holds its power-up value until the first reset edge
+    if (reset_seen && evt.sat_duc) sat_seen++;
+    if (!rst_n) reset_seen <= 1'b1;
   end
 
   // STIMULUS
