@@ -205,8 +205,12 @@ def run_one(row, sim_cmd, outdir):
     text = log.read_text(errors="replace")
     if re.search(r"^\s*RESULT: PASS\b", text, re.MULTILINE) and code == 0:
         return row["id"], "SURVIVED", ""
-    if re.search(r"syntax error|elaboration|cannot find|unknown module", text, re.IGNORECASE) \
-            and "RESULT:" not in text and "watchdog" not in text.lower():
+    # A compile error names a source line with a lower-case "error:", while a
+    # failing run reports through the testbench or an assertion
+    compiled_badly = re.search(r"^\S+:\d+(:\d+)?: error:", text, re.MULTILINE)
+    ran = re.search(r"^(ERROR|FATAL|RESULT)|watchdog|Assertion failed|%Error: \S+\.sv:\d+: Assertion",
+                    text, re.MULTILINE)
+    if compiled_badly and not ran:
         return row["id"], "NOBUILD", "did not build"
     return row["id"], "KILLED", f"exit {code}"
 
