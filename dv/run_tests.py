@@ -87,6 +87,7 @@ def verilator_build(flist, top, outdir, extra, log, timeout):
         return binary
     cmd = (["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
             "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O1",
+            "--build-jobs", str(max(1, (os.cpu_count() or 2) // 2)),
             "--top-module", top, "-Mdir", str(mdir), "-o", "sim", "-f", str(flist)]
            + extra)
     code, _ = run_cmd(cmd, log, timeout, ROOT)
