@@ -1,3 +1,6 @@
+Touba-LPHY verification
+=======================
+
 Verification approach
 ---------------------
 
@@ -350,3 +353,5 @@ Targets
 
 No figure is quoted here. Measured results go in the README and the known
 issues list, each with the run that produced it.
+
+.. include:: verification_env.rst
