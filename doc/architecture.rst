@@ -74,3 +74,5 @@ macro each, so an IFFT write and a CP read never meet in one macro.
 .. include:: arch/cfr.rst
 
 .. include:: arch/dac.rst
+
+.. include:: implementation.rst
