@@ -151,10 +151,12 @@ prep -top {module}
 read_slang {gate} --top {module}
 prep -top {module}
 
-[strategy sby]
-use sby
-depth 2
-engine smtbmc yices
+[collect *]
+group *
+
+[strategy simple]
+use sat
+depth 5
 """)
     log = workdir / "equiv.log"
     with open(log, "w") as out:
