@@ -175,7 +175,7 @@ def main():
                 blog = outdir / f"build_{top}.log"
                 blog.write_text("")
                 futures[pool.submit(verilator_build, flist, top, outdir, extra, blog,
-                                    args.timeout)] = top
+                                    max(args.timeout, 2400))] = top
             for future in concurrent.futures.as_completed(futures):
                 builds[futures[future]] = future.result()
 
