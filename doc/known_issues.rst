@@ -10,10 +10,12 @@ feature not yet built, with its reason.
 
    * - Item
      - Reason
-   * - 20-frame timing run
-     - The timing target (every first sample at its programmed cycle over 20
-       frames at full load, read latency up to 2 us) has not been measured
-       over 20 frames. CI runs tests of about a million cycles instead.
+   * - 20-frame timing run, partial observation
+     - ``make timing20`` passes over 20 frames, but a symbol's first sample
+       can be checked to the cycle only where it follows a gap (495 such
+       starts in the run). Symbols inside a contiguous run are checked by
+       exact zeros outside the gates, energy inside them and the counters, so
+       a shift of one such symbol by a few cycles would go unseen there.
    * - ``tba_cpw`` hold at the unit layout
      - ``make pnr-tba_cpw`` misses hold after two attempts: best figures
        -169.3 ps at the slow corner and -86.5 ps at the fast corner. The

@@ -85,6 +85,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 |---|---|---|
 | Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.1 to 70.2 dB per antenna (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
 | CFR at an 8 dB threshold | PAPR at 1e-4 8.03 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.40 % per carrier (at most 5 %) | `make test` (`tb_top:cfr_papr`) |
+| Timing over 20 frames at full load, read latency random up to 2 us | 98,410,765 cycles, every checked first sample at its programmed cycle (495 starts after gaps, 376 ends before gaps), 0 errors, all error counters 0 | `make timing20` |
 | Storage | 1,071,720 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis of the whole design at the slow corner | 260,406 cells, +1 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Unit layouts at both corners | 11 of 12 units meet setup and hold; `tba_cpw` misses hold (see known issues) | `make pnr` |
