@@ -44,10 +44,12 @@ test-sim:
 	    --jobs $(NPROC) $(TESTS)
 
 # The second simulator runs with coverage counting, so its data serves the
-# coverage report without another run
+# coverage report without another run. The top-level testbench runs without
+# counting, because its instrumented model takes over 20 minutes to compile.
 test-verilator:
 	rm -rf $(BUILD)/test/verilator/*/*/coverage.dat
-	$(PYTHON) dv/run_tests.py --sim verilator --coverage --label verilator --jobs $(NPROC) $(TESTS)
+	$(PYTHON) dv/run_tests.py --sim verilator --coverage --no-coverage-for tb_top \
+	    --label verilator --jobs $(NPROC) $(TESTS)
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model

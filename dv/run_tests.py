@@ -109,7 +109,7 @@ def execute(run, args, outdir, builds):
         if binary is None:
             return name, "FAIL", "build failed", 0.0
         cmd = [str(binary), f"+verilator+seed+{run['seed']}", "+verilator+rand+reset+2"] + plusargs
-        if args.coverage:
+        if args.coverage and run["top"] not in args.no_coverage_for:
             cmd.append(f"+verilator+coverage+file+{rundir / 'coverage.dat'}")
     else:
         template = args.sim_cmd
@@ -150,6 +150,8 @@ def main():
     parser.add_argument("--verilator-flags", default="")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage and keep one data file a run")
+    parser.add_argument("--no-coverage-for", action="append", default=[],
+                        help="testbenches built without coverage counting")
     parser.add_argument("filters", nargs="*")
     args = parser.parse_args()
 
@@ -167,14 +169,15 @@ def main():
     if args.sim == "verilator":
         tops = sorted({(r["top"], r["flist"]) for r in runs})
         extra = shlex.split(args.verilator_flags)
-        if args.coverage:
-            extra += ["--coverage-line", "--coverage-user"]
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = {}
             for top, flist in tops:
                 blog = outdir / f"build_{top}.log"
                 blog.write_text("")
-                futures[pool.submit(verilator_build, flist, top, outdir, extra, blog,
+                flags = list(extra)
+                if args.coverage and top not in args.no_coverage_for:
+                    flags += ["--coverage-line", "--coverage-user"]
+                futures[pool.submit(verilator_build, flist, top, outdir, flags, blog,
                                     max(args.timeout, 2400))] = top
             for future in concurrent.futures.as_completed(futures):
                 builds[futures[future]] = future.result()
