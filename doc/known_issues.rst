@@ -43,3 +43,17 @@ feature not yet built, with its reason.
      - The error floor of the chain is about -78.5 dBFS. The 60 dB target
        holds at the tested levels (about -8 dBFS rms), but below about
        -18.5 dBFS rms it would be missed.
+   * - Coverage from the top-level runs
+     - ``make coverage`` merges the unit runs only. The top-level testbench
+       runs in Verilator without coverage counting, because its instrumented
+       model took over 20 minutes of compile time for one source file.
+   * - Scheduler proofs with a cut-down environment
+     - The progress proof leaves the hand-off, the page allocator and, except
+       in its ``order`` task, the deadline-order choice free, and proves the
+       order only with an 8-bit time. Hand-off order per stream and one grid
+       per stream are checked by simulation assertions only.
+   * - Duplicated filter structure
+     - The second half-band filter in ``tba_duc`` repeats the pre-adder,
+       multiplier and adder-tree structure of ``tba_duc_hb1`` with another
+       number of taps instead of sharing one parameterized kernel.
+
