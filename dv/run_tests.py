@@ -106,7 +106,7 @@ def execute(run, args, outdir, builds):
     plusargs = list(run["plusargs"]) + [f"+capture_dir={rundir}"]
     if args.sim == "verilator":
         binary = builds.get(run["top"])
-        if binary is None:
+        if binary is None or not binary.exists():
             return name, "FAIL", "build failed", 0.0
         cmd = [str(binary), f"+verilator+seed+{run['seed']}", "+verilator+rand+reset+2"] + plusargs
         if args.coverage and run["top"] not in args.no_coverage_for:
