@@ -90,6 +90,9 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Synthesis of the whole design at the slow corner | 260,406 cells, +1 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Unit layouts at both corners | 11 of 12 units meet setup and hold; `tba_cpw` misses hold (see known issues) | `make pnr` |
 | Routed netlists against RTL | all 12 units proved equal | `make equiv` |
+| Line and branch coverage of the RTL (unit runs) | 97.7 % of lines, 97.4 % of branches (at least 90 %) | `make coverage` |
+| Proofs | page allocator and scheduler progress proved by k-induction | `make formal` |
+| Mutants | of 30 deliberate faults, 28 caught by their tests, 1 proved equivalent, 1 waived with its reason | `make mutants` |
 | IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
 
 Open items are listed in `doc/known_issues.rst`.
