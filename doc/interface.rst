@@ -79,14 +79,18 @@ LOOKAHEAD = 65,536 cycles ahead of output time.
 Constant      Cycles     Meaning
 ============  =========  ====================================================
 LOOKAHEAD     65,536     record time minus output time
-L_OUT         see below  output time to DAC time, fixed design constant
+L_OUT         509        output time to DAC time, fixed design constant
 GRID_LEAD     21,504     grid deadline before the symbol's output start T
 START_LEAD    4,384      last IFFT start before T
 DESC_LEAD     register   descriptor deadline before the grid deadline
 ============  =========  ====================================================
 
-The value of L_OUT is given in the architecture notes. It is not needed to
-predict DAC samples, because every DAC time above is stated from the pulse.
+L_OUT is the sum of the back end's fixed latencies (3 + 150 for
+interpolation + 16 for the mixer + 338 for peak cancellation + 2 for the DAC
+ports), so ADVANCE_MAX is 4,849,123. DAC samples are predicted from the pulse
+alone, but the deadlines of the job scheduling are counted in output time, so
+a symbol that starts at the DAC port in cycle D has its output start
+T = D - 509 (antenna delay not included).
 
 .. include:: interface/timing.rst
 
