@@ -62,7 +62,7 @@ timing20:
 # COVERAGE (Verilator line and branch points of the RTL, merged over every run)
 coverage:
 	$(PYTHON) scripts/coverage_report.py --data $(BUILD)/test/verilator \
-	    --detail $(BUILD)/test/verilator/missed.txt
+	    --detail $(BUILD)/test/verilator/missed.txt --cover-logs $(BUILD)/test/$(SIM_NAME)
 
 # FORMAL
 # Every proof runs from formal/, where its file paths start. A proof passes

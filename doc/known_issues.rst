@@ -56,4 +56,9 @@ feature not yet built, with its reason.
      - The second half-band filter in ``tba_duc`` repeats the pre-adder,
        multiplier and adder-tree structure of ``tba_duc_hb1`` with another
        number of taps instead of sharing one parameterized kernel.
+   * - Cover bins not reached
+     - Four of the 65 bins of the test plan are not hit: a late symbol at the
+       top level, read-data back-pressure, and relock to a pulse in the same
+       phase or one cycle off the old train. ``dv/cover_unmet.txt`` gives the
+       reason for each, and ``make coverage`` lists them.
 

@@ -40,6 +40,11 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--detail", default="", help="write uncovered points here")
+    parser.add_argument("--cover-logs", default="",
+                        help="folder of passing runs' logs holding COVER lines")
+    parser.add_argument("--cover-plan", default="dv/cover_points.txt")
+    parser.add_argument("--cover-unmet", default="dv/cover_unmet.txt",
+                        help="bins of the plan known not to be reached, with reasons")
     args = parser.parse_args()
 
     files = sorted(pathlib.Path(args.data).rglob("coverage.dat"))
@@ -117,7 +122,56 @@ def main():
                 print(f"cover point not hit: {page} {comment}")
     if args.detail:
         pathlib.Path(args.detail).write_text("\n".join(missed) + "\n")
+    if args.cover_logs:
+        result |= check_cover_points(args)
     return result
+
+
+def check_cover_points(args):
+    """Bins of the test plan hit by passing runs, from their COVER lines."""
+    plan_path = pathlib.Path(args.cover_plan)
+    if not plan_path.exists():
+        print(f"no cover plan at {plan_path}")
+        return 1
+    plan = []
+    for raw in plan_path.read_text().splitlines():
+        line = raw.split("#", 1)[0].split()
+        if line:
+            plan.append((line[0], line[1] if len(line) > 1 else ""))
+    unmet = {}
+    unmet_path = pathlib.Path(args.cover_unmet)
+    if unmet_path.exists():
+        for raw in unmet_path.read_text().splitlines():
+            if raw.strip() and not raw.startswith("#"):
+                point, bin_name, reason = (raw.split(None, 2) + ["", ""])[:3]
+                if not reason:
+                    raise SystemExit(f"unmet cover bin without a reason: {raw}")
+                unmet[(point, bin_name)] = reason
+    hit = set()
+    runs = 0
+    by_run = {}
+    for log in sorted(pathlib.Path(args.cover_logs).rglob("*.log")):
+        by_run.setdefault(log.parent, []).append(log.read_text(errors="replace"))
+    for texts in by_run.values():
+        # a run counts only if its simulation and its check both passed
+        if not all(re.search(r"^\s*RESULT: PASS", t, re.MULTILINE) for t in texts):
+            continue
+        runs += 1
+        for text in texts:
+            for match in re.finditer(r"^COVER (\S+) (\S+)", text, re.MULTILINE):
+                hit.add((match.group(1), match.group(2)))
+    missing = [b for b in plan if b not in hit]
+    listed = [b for b in missing if b in unmet]
+    open_bins = [b for b in missing if b not in unmet]
+    print(f"cover points: {len(plan) - len(missing)}/{len(plan)} bins hit in {runs} passing runs")
+    for point, bin_name in listed:
+        print(f"cover bin not hit, listed: {point} {bin_name} ({unmet[(point, bin_name)]})")
+    for point, bin_name in open_bins:
+        print(f"cover bin not hit: {point} {bin_name}")
+    for point, bin_name in unmet:
+        if (point, bin_name) in hit:
+            print(f"cover bin listed as unmet is now hit: {point} {bin_name}")
+    return 1 if open_bins else 0
 
 
 if __name__ == "__main__":
