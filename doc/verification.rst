@@ -293,34 +293,86 @@ Cover points
 
 Each run prints the bins it hit as ``COVER point bin`` lines. The testbench
 prints the points it owns, and the capture checks print the ones they can see
-in a capture (marked "check" below). A bin counts only in a run that passed.
+in a capture (marked "check" below). A bin counts only in a run that passed,
+that is when the simulation and its capture check both passed. The bins are
+listed one a line in ``dv/cover_points.txt``, and the table uses the same
+names.
 
-=================  ==================================================  ===============
-Point              Bins                                                Printed by
-=================  ==================================================  ===============
-``rb_count``       6, 15, 25, 50, 75, 100                              check, testbench
-``cp_type``        normal, extended                                    check, testbench
-``cp_change``      windowed (normal and extended CP meet with W > 0)   check
-``tdd``            fdd, dwpts_6592, dwpts_19760, dwpts_21952,          check, testbench
-                   dwpts_24144, dwpts_ext_7680
-``window_length``  0, 32, 64                                           check, testbench
-``ramp``           cut (inside a symbol), gap (before a symbol that    check
-                   is not sent)
-``zero_symbol``    any, and per cause (missing, late and invalid       check (any),
-                   descriptor, grid late, bus error, late symbol)      testbench
-``reconfig``       bank, rb_count (6 to 100 with the other carrier     check
-                   running), window_length, nco
-``antenna_delay``  0 to 63, grow, shrink                               check, testbench
-``cfr``            off, on, generator exhausted (skip counter)         check, testbench
-``descriptor``     visible at the deadline, one cycle after, more      testbench
-                   than a frame early
-``axi``            latency up to 2 us, R back-pressure, eight reads    testbench
-                   in flight, error on grid, descriptor and status
-``reset``          mid-traffic with bursts in flight, access in the    testbench
-                   first cycle after reset
-``relock``         same phase, pulse shifted by one cycle              testbench
-``ring_abort``     with reads in flight, restart                       testbench
-=================  ==================================================  ===============
+The testbench prints a bin when it saw the event happen, not when a test asked
+for it. A read error counts once the DDR model returned SLVERR on a beat the
+block took, the 2 us latency once a first beat came 983 or more cycles after
+its AR handshake, a reset or abort with reads in flight once such a burst was
+open in that cycle, and the skip counter once it read non-zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Point
+     - Bins
+     - Printed by
+   * - ``rb_count``
+     - ``6``, ``15``, ``25``, ``50``, ``75``, ``100``
+     - check, testbench
+   * - ``cp_type``
+     - ``normal``, ``extended``, ``carriers_differ`` (the two CP masks
+       differ)
+     - check, testbench
+   * - ``cp_change``
+     - ``windowed`` (normal and extended CP meet with W > 0),
+       ``normal_to_extended``, ``extended_to_normal``
+     - check (windowed), testbench
+   * - ``tdd``
+     - ``fdd``, ``dwpts_6592``, ``dwpts_19760``, ``dwpts_21952``,
+       ``dwpts_24144``, ``dwpts_ext_7680``, ``dwpts_ext_20480``,
+       ``dwpts_ext_23040``, ``dwpts_ext_25600``
+     - check, testbench
+   * - ``window_length``
+     - ``0``, ``8``, ``16``, ``32``, ``64``
+     - check, testbench
+   * - ``ramp``
+     - ``cut`` (gate end inside a symbol), ``gap`` (before a symbol that is
+       not sent)
+     - check, testbench
+   * - ``zero_symbol``
+     - ``any``, and per cause ``missing``, ``late_desc``, ``invalid_desc``,
+       ``grid_late``, ``bus_err``, ``late_sym``, ``ring_abort``
+     - check (any), testbench
+   * - ``reconfig``
+     - ``bank``, ``rb_count``, ``window_length``, ``nco``
+     - check, testbench
+   * - ``antenna_delay``
+     - ``0``, ``1_31``, ``32_62``, ``63``, ``grow``, ``shrink``
+     - check, testbench
+   * - ``cfr``
+     - ``off``, ``on``, ``generator_exhausted`` (skip counter non-zero)
+     - check (off, on), testbench
+   * - ``descriptor``
+     - ``at_deadline``, ``one_cycle_late`` (doorbell against the deadline),
+       ``frame_early`` (served, doorbell more than a frame before the
+       deadline)
+     - testbench
+   * - ``axi``
+     - ``latency_2us``, ``r_backpressure`` (RVALID high with RREADY low),
+       ``eight_reads_in_flight``, ``err_grid``, ``err_desc``,
+       ``err_status``
+     - testbench
+   * - ``reset``
+     - ``mid_traffic`` (reads in flight), ``first_cycle`` (``REG_ID`` read
+       offered in the first cycle after reset)
+     - testbench
+   * - ``relock``
+     - new lock pulse on the old train (``same_phase``), one cycle off it
+       (``pulse_shifted``), elsewhere (``new_phase``)
+     - testbench
+   * - ``ring_abort``
+     - ``reads_in_flight`` (reads of that ring open in the abort cycle),
+       ``restart``
+     - testbench
+
+A late descriptor zeroes its symbol as a missing one, so ``late_desc`` is the
+zero symbol whose own descriptor then got status late. ``bus_err`` and
+``grid_late`` zero one antenna of the symbol.
 
 Targets
 -------

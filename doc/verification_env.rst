@@ -47,6 +47,13 @@ latency spike, which also holds every later burst of that ID). A test can fix
 the latency and turn the back-pressure off, and can record the cycle of every
 read beat. A reset drops every queued transaction.
 
+For the cover points the model also keeps the longest wait from an AR
+handshake to the first beat, the cycles with RVALID high and RREADY low, the
+SLVERR beats the block took by ID, the SLVERR write responses, and the reads
+in flight when a reset began. A test can keep every read burst with its AR
+and last-beat cycles, to count the bursts of an address range open in a
+given cycle.
+
 The model flags these as errors:
 
 - a burst that is not INCR of 16-byte beats, is longer than 64 beats or
@@ -208,7 +215,8 @@ Test                Stimulus
                     buffers, lock at a new pulse, accuracy check of the second
                     lock
 ``late_desc``       one doorbell one cycle after its symbol's deadline and one
-                    exactly at its deadline, interrupt status and ``o_irq``
+                    exactly at its deadline, a descriptor with no RB (invalid,
+                    its symbol zero), interrupt status and ``o_irq``
 ``cp_ext_win``      an extended-CP subframe after a normal-CP one, W = 64 on
                     both carriers, accuracy check
 ``dwpts``           TDD with special subframe configuration 0, W = 64 on
@@ -230,8 +238,9 @@ Test                Stimulus
                     300 cycles past its grid deadline, antenna 3 showing
                     carrier 1 alone, exact zeros in the symbol, grid-late
                     counter and status, accuracy check
-``win_change``      carrier 0 from W = 0 to 64 and carrier 1 from one
-                    32-tap table to another at the first frame boundary,
+``win_change``      carrier 0 from W = 0 to 64 and to a new NCO frequency,
+                    and carrier 1 from one 32-tap table to another, at the
+                    first frame boundary,
                     subframes 9 and 0 sent and the rest uplink, accuracy check
                     across the boundary
 ``delay_change``    antenna delays 0, 8, 63, 20 changed to 8, 0, 10, 20 at the
@@ -256,6 +265,19 @@ Power is the sum over the last window of 2^k samples, aligned to the
 antenna's frame start at the port, whose last sample is in. Reads of power
 keep 200 cycles away from window edges, and peak, clip and clears fall in
 guard periods, so no sample meets a read or a clear in the same cycle.
+
+Cover points
+~~~~~~~~~~~~
+
+A passing run prints its cover bins after the checks, with the names of
+``dv/cover_points.txt``. Most bins come from the reference model's symbol
+list and the frame banks, limited to symbols that start before the end of
+the run. The others are events the components saw: the DDR statistics above,
+the ``REG_ID`` read after each reset, a non-zero skip counter, the phase of
+the new lock pulse in ``relock``, the ring 1 bursts open in the abort cycle
+and the symbols served after the restart in ``ring_abort``. The capture
+checks print their own bins from the capture and map antenna delays to the
+same ranges.
 
 Timing over 20 frames
 ~~~~~~~~~~~~~~~~~~~~~
@@ -285,6 +307,17 @@ not pick it up. ``frames_short`` runs the same test for 1.2 million cycles in
 CI.
 
 ``+cycles=N`` changes the length of a run, counted from the locking pulse.
+A few tests take a setting from the command line as well:
+
+- ``rand`` takes ``+dwpts_config=K`` (0 to 3) instead of a random DwPTS
+  configuration (``rand_timing_d`` uses 2 and ``rand_timing_e`` 1),
+- ``dwpts`` takes ``+dwpts_norm=N``, and ``dwpts_cut`` sets 7,692 Ts, which
+  ends the gate inside symbol 3 of each special subframe,
+- ``cfr`` takes ``+cfr_below=N`` to set both thresholds N dB below the 8 dB
+  one. ``cfr_exhaust`` runs at 3 dB above the RMS, where peaks outnumber the
+  generators, and has no capture check because its EVM is far above the
+  target.
+
 The ``reconfig``, ``win_change`` and ``delay_change`` runs need a frame
 boundary, which comes no earlier than 4,981,277 cycles after the lock, so
 each takes 5.2 to 5.6 million cycles and 50 to 95 s in the simulator. The

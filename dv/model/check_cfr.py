@@ -3,6 +3,7 @@ import sys
 import numpy as np
 
 import tba_model as tm
+from check_accuracy import plan_names
 
 PAPR_TARGET_DB = 8.5
 EVM_TARGET = 0.05
@@ -15,7 +16,7 @@ def measure(capture):
     if not any(bank.cfr_on() for _, bank in config.banks):
         raise tm.ModelError("both CFR stages are bypassed in every bank, nothing to measure")
     model = tm.Model(config, capture.symbols, capture.n_frames)
-    capture.cover = tm.cover_points(model)
+    capture.cover = plan_names(tm.cover_points(model))
     failures += model.problems
     end = capture.end_slot
     for car, ant, slot in model.missing_in(capture.first_slot, end):

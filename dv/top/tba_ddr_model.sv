@@ -4,6 +4,8 @@ class tba_ddr_burst;
   int              id;
   int              beat;
   longint          ready;  // cycle from which the first beat may go
+  longint          accepted;
+  longint          done = -1;
 endclass
 
 class tba_ddr_write;
@@ -39,6 +41,13 @@ class tba_ddr_model;
   int     n_held;
   bit     record_beats;                    // keep the cycle of every read beat by word
   longint beat_at[longint unsigned];
+  bit     record_bursts;                   // keep every read burst with its AR and last-beat cycles
+  tba_ddr_burst bursts[$];
+  longint max_latency;                     // AR handshake to first beat, largest seen
+  int     n_r_stalls;                      // cycles with RVALID high and RREADY low
+  int     n_rd_err[2];                     // SLVERR beats taken, by ID
+  int     n_wr_err;                        // SLVERR responses taken on B
+  int     n_reads_reset;                   // reads in flight when a reset began
 
   // state
   tba_ddr_burst    rq[4][$];  // accepted reads by ID, in order
@@ -140,7 +149,10 @@ class tba_ddr_model;
   // SAMPLE: handshakes of the cycle that ends at this edge
   function void sample();
     if (ctl.rst_n !== 1'b1) begin
-      if (!in_reset) drop_all();
+      if (!in_reset) begin
+        n_reads_reset += reads_open;
+        drop_all();
+      end
       in_reset = 1;
       reset_cycles++;
       // outputs are registered, so the first reset cycle may still show old values
@@ -171,12 +183,16 @@ class tba_ddr_model;
 
     // R
     r_took = r_shown && vif.rready;
+    if (r_shown && !vif.rready) n_r_stalls++;
     if (r_took && record_beats) beat_at[(r_cur.addr >> 4) + r_cur.beat] = ctl.cycle;
     if (r_took) begin
+      if (r_cur.beat == 0 && ctl.cycle - r_cur.accepted > max_latency) max_latency = ctl.cycle - r_cur.accepted;
+      if (rd_err.exists((r_cur.addr >> 4) + r_cur.beat) && r_cur.id < 2) n_rd_err[r_cur.id]++;
       n_r_beats++;
       r_cur.beat++;
       if (r_cur.beat == r_cur.len) begin
         void'(rq[r_cur.id].pop_front());
+        r_cur.done = ctl.cycle;
         r_cur = null;
         reads_open--;
       end
@@ -203,6 +219,7 @@ class tba_ddr_model;
     // B
     b_took = b_busy && vif.bready;
     if (b_took) begin
+      if (bq_resp[0] == 2'b10) n_wr_err++;
       void'(bq_id.pop_front());
       void'(bq_resp.pop_front());
       void'(bq_ready.pop_front());
@@ -220,6 +237,8 @@ class tba_ddr_model;
     b.id = vif.arid;
     b.beat = 0;
     b.ready = ctl.cycle + $urandom_range(lat_max, lat_min);
+    b.accepted = ctl.cycle;
+    if (record_bursts) bursts.push_back(b);
     n_ar++;
     if (vif.arsize != 3'd4) error($sformatf("ARSIZE %0d, expected 16 bytes", vif.arsize));
     if (vif.arburst != 2'b01) error("ARBURST not INCR");
@@ -330,6 +349,16 @@ class tba_ddr_model;
         vif.bvalid <= 1'b0;
       end
     end
+  endfunction
+
+  // Read bursts inside [lo, hi) accepted by cycle at and not finished in it
+  function int reads_open_at(longint at, longint unsigned lo, longint unsigned hi);
+    int n = 0;
+    foreach (bursts[i])
+      if (bursts[i].addr >= lo && bursts[i].addr < hi && bursts[i].accepted <= at &&
+          (bursts[i].done < 0 || bursts[i].done > at))
+        n++;
+    return n;
   endfunction
 
   function void pick_burst();

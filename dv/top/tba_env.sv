@@ -13,6 +13,7 @@ class tba_env;
   bit                 full_range = 1;  // descriptors cover the carrier's whole RB range
   bit                 end_at_middle;   // RB ranges end at RB N / 2, which spans DC for odd N
   int                 n_valid_in_reset;
+  bit                 hit[string];     // cover bins the tests saw happen
 
   function new(virtual tba_ctl_if ctl, virtual tba_axil_if axil, virtual tba_axi_if axi);
     this.ctl = ctl;
@@ -90,7 +91,10 @@ class tba_env;
     bus.idle();
     bus.busy = 0;
     if (id != tba_pkg::BLOCK_ID) error($sformatf("REG_ID read in the first cycle after reset gave %h", id));
-    else $display("[env] REG_ID read in the first cycle after reset: %h", id);
+    else begin
+      $display("[env] REG_ID read in the first cycle after reset: %h", id);
+      hit["reset first_cycle"] = 1;
+    end
   endtask
 
   task wait_until(longint cycle);
@@ -150,6 +154,7 @@ class tba_env;
       if (check_counters && i <= 6 && v[i] != exp)
         error($sformatf("counter %s is %0d, model says %0d", names[i], v[i], exp));
     end
+    if (v[7] != 0) hit["cfr generator_exhausted"] = 1;
     check_status(to);
     check_regs();
     if (samples_kept) sb.check(from, to, from <= model.frame_start(0));
@@ -235,39 +240,88 @@ class tba_env;
     end
   endtask
 
-  // Cover points reached by this run, one line each
+  // Bin of an antenna delay value
+  static function string delay_bin(int d);
+    if (d == 0 || d == 63) return $sformatf("%0d", d);
+    return (d < 32) ? "1_31" : "32_62";
+  endfunction
+
+  // Zero symbols by the cause the model gives them
+  static function string zero_cause(string why);
+    case (why)
+      "missing descriptor": return "missing";
+      "invalid descriptor": return "invalid_desc";
+      "grid bus error": return "bus_err";
+      "grid late": return "grid_late";
+      "ring abort": return "ring_abort";
+      default: return "";
+    endcase
+  endfunction
+
+  // Cover points reached by this run, one line each. The names are those of
+  // dv/cover_points.txt.
   function void cover_points();
-    tba_cfg b = model.banks[0];
-    bit     seen[string];
+    bit seen[string] = hit;
+    for (int f = 0; f < model.banks.size(); f++) begin
+      tba_cfg b = model.banks[f];
+      if (b.tdd_word() == 0) seen["tdd fdd"] = 1;
+      foreach (b.ant_delay[a]) seen[{"antenna_delay ", delay_bin(b.ant_delay[a])}] = 1;
+      seen[b.cfr_bypass == 2'b11 ? "cfr off" : "cfr on"] = 1;
+      if (b.car_en[0] && b.car_en[1] && b.cp_mask[0] != b.cp_mask[1]) seen["cp_type carriers_differ"] = 1;
+    end
     for (int c = 0; c < 2; c++) begin
-      if (!b.car_en[c]) continue;
-      seen[$sformatf("rb_count %0d", b.n_rb[c])] = 1;
-      seen[$sformatf("window_length %0d", b.win_len[c])] = 1;
       for (int i = 0; i < model.syms[c].size(); i++) begin
         tba_sym s = model.syms[c][i];
+        tba_sym prev_sym = (i > 0) ? model.syms[c][i-1] : null;
         if (!s.tx || s.start >= model.horizon) continue;
+        seen[$sformatf("rb_count %0d", s.n_rb)] = 1;
+        seen[$sformatf("window_length %0d", s.win_len)] = 1;
         seen[s.cp_ext ? "cp_type extended" : "cp_type normal"] = 1;
-        if (i > 0 && model.syms[c][i-1].cp_ext != s.cp_ext && s.win_len > 0)
+        if (prev_sym != null && prev_sym.tx && prev_sym.cp_ext != s.cp_ext && s.win_len > 0) begin
+          seen["cp_change windowed"] = 1;
           seen[s.cp_ext ? "cp_change normal_to_extended" : "cp_change extended_to_normal"] = 1;
-        if (b.sf_kind(s.sf) == 1)
-          seen[$sformatf("tdd dwpts_%0d", s.cp_ext ? b.dwpts_ext : b.dwpts_norm)] = 1;
-        if (s.last_tx && s.gate_len < s.cp_len + 2048) seen["ramp_down dwpts_end"] = 1;
-        if (s.why != "") seen[{"zero_symbols ", s.why}] = 1;
+        end
+        if (model.bank(s.frame).sf_kind(s.sf) == 1)
+          seen[s.cp_ext ? $sformatf("tdd dwpts_ext_%0d", model.bank(s.frame).dwpts_ext) :
+                          $sformatf("tdd dwpts_%0d", model.bank(s.frame).dwpts_norm)] = 1;
+        if (s.gate_len < s.cp_len + 2048) seen["ramp cut"] = 1;
+        else if (s.last_tx) seen["ramp gap"] = 1;
+        if (s.why != "") begin
+          seen["zero_symbol any"] = 1;
+          if (zero_cause(s.why) != "") seen[{"zero_symbol ", zero_cause(s.why)}] = 1;
+        end
       end
       foreach (sw.descs[c][i]) begin
-        tba_sym t = model.find(sw.descs[c][i]);
-        if (t == null || sw.descs[c][i].visible < 0) continue;
-        if (sw.descs[c][i].visible == t.deadline) seen["descriptor_timing at_deadline"] = 1;
-        if (sw.descs[c][i].visible == t.deadline + 1) seen["descriptor_timing one_cycle_late"] = 1;
+        tba_desc d = sw.descs[c][i];
+        tba_sym  t = model.find(d);
+        if (t == null || d.visible < 0 || !d.used) continue;
+        if (d.visible == t.deadline) seen["descriptor at_deadline"] = 1;
+        if (d.visible == t.deadline + 1) seen["descriptor one_cycle_late"] = 1;
+        if (t.desc == d && t.deadline - d.visible > longint'(tba_pkg::FRAME_CYC)) seen["descriptor frame_early"] = 1;
+        if (t.desc == null && t.why == "missing descriptor" && d.exp_code == tba_pkg::DSTAT_LATE)
+          seen["zero_symbol late_desc"] = 1;
       end
     end
-    if (b.car_en[0] && b.car_en[1] && b.cp_mask[0] != b.cp_mask[1]) seen["cp_type carriers_differ"] = 1;
-    if (b.tdd_word() == 0) seen["tdd fdd"] = 1;
+    for (int f = 1; f < model.banks.size(); f++) begin
+      tba_cfg b = model.banks[f];
+      tba_cfg a = model.banks[f-1];
+      if (model.frame_start(f) >= model.horizon) break;
+      seen["reconfig bank"] = 1;
+      if (a.n_rb != b.n_rb) seen["reconfig rb_count"] = 1;
+      if (a.win_len != b.win_len || a.win != b.win) seen["reconfig window_length"] = 1;
+      if (a.nco != b.nco) seen["reconfig nco"] = 1;
+      foreach (b.ant_delay[k]) begin
+        if (b.ant_delay[k] > a.ant_delay[k]) seen["antenna_delay grow"] = 1;
+        if (b.ant_delay[k] < a.ant_delay[k]) seen["antenna_delay shrink"] = 1;
+      end
+    end
     if (ddr.max_reads == 8) seen["axi eight_reads_in_flight"] = 1;
-    if (ddr.lat_max >= 983) seen["axi latency_2us"] = 1;
-    seen[b.cfr_bypass == 2'b11 ? "cfr off" : "cfr on"] = 1;
-    foreach (b.ant_delay[a]) if (b.ant_delay[a] == 0 || b.ant_delay[a] == 63)
-      seen[$sformatf("antenna_delay %0d", b.ant_delay[a])] = 1;
+    if (ddr.max_latency >= 983) seen["axi latency_2us"] = 1;
+    if (ddr.n_r_stalls > 0) seen["axi r_backpressure"] = 1;
+    if (ddr.n_rd_err[tba_pkg::AXI_ID_GRID] > 0) seen["axi err_grid"] = 1;
+    if (ddr.n_rd_err[tba_pkg::AXI_ID_DESC] > 0) seen["axi err_desc"] = 1;
+    if (ddr.n_wr_err > 0) seen["axi err_status"] = 1;
+    if (ddr.n_reads_reset > 0) seen["reset mid_traffic"] = 1;
     foreach (seen[k]) $display("COVER %s", k);
   endfunction
 

@@ -66,6 +66,7 @@ class tba_tests;
 
   task run(string name);
     longint p;
+    int     below;
     tba_cfg cfg = base_cfg();
     $display("[test] %s", name);
     env.reset_and_access();
@@ -91,6 +92,7 @@ class tba_tests;
       end
       "rand": begin
         int dw = $urandom_range(3);
+        void'($value$plusargs("dwpts_config=%d", dw));
         cfg.car_en = '{1, 1};
         for (int c = 0; c < 2; c++) begin
           cfg.n_rb[c] = rb_list[$urandom_range(5)];
@@ -128,6 +130,9 @@ class tba_tests;
         cfg.set_window(1, 16);
         cfg.cfr_bypass = 2'b00;
         cfg.cfr_thresh[0] = 16'(thresh_8db(cfg));
+        // a lower threshold in dB below the 8 dB one, enough peaks to use up the generators
+        if ($value$plusargs("cfr_below=%d", below))
+          cfg.cfr_thresh[0] = 16'($rtoi(cfg.cfr_thresh[0] * (10.0 ** (-below / 20.0))));
         cfg.cfr_thresh[1] = cfg.cfr_thresh[0];
         cfg.set_cfr_pulse(63, 0.16);
         length = cycles(700000);
@@ -147,12 +152,13 @@ class tba_tests;
         cfg.car_en = '{1, 1};
         cfg.tdd = '{2'd0, 2'd1, 2'd2, 2'd2, 2'd2, 2'd0, 2'd1, 2'd2, 2'd2, 2'd2};
         cfg.dwpts_norm = 6592;
+        void'($value$plusargs("dwpts_norm=%d", cfg.dwpts_norm));
         cfg.set_window(0, 64);
         cfg.cfr_bypass = 2'b00;
         cfg.cfr_thresh[0] = 16'(thresh_8db(cfg));
         cfg.cfr_thresh[1] = cfg.cfr_thresh[0];
         cfg.set_cfr_pulse(63, 0.16);
-        length = cycles(16 * 30720 + 16 * 6592 + 100000);
+        length = cycles(16 * 30720 + 16 * cfg.dwpts_norm + 100000);
         epoch(cfg, length, 64, 40'h80_0000_1000, p);
       end
       "reconfig": begin
@@ -232,6 +238,11 @@ class tba_tests;
       end else if (s.frame == 0 && s.sf == 0 && s.sym == 8) begin
         ring_at(s, s.deadline);
         on_time = s;
+      end else if (s.frame == 0 && s.sf == 0 && s.sym == 9) begin
+        // no RB: invalid, and the symbol is zero
+        tba_desc d = env.desc_for(s);
+        d.rb_cnt = 0;
+        env.sw.post(d);
       end else env.sw.post(env.desc_for(s));
     end
     env.wait_until(p + length);
@@ -328,6 +339,11 @@ class tba_tests;
       join_none
     end
     env.wait_until(p + length);
+    case ((p - p1) % tba_pkg::FRAME_CYC)
+      0: env.hit["relock same_phase"] = 1;
+      1, tba_pkg::FRAME_CYC - 1: env.hit["relock pulse_shifted"] = 1;
+      default: env.hit["relock new_phase"] = 1;
+    endcase
 
     // valid stops after the flush and comes back only after the new lock
     begin
@@ -549,6 +565,13 @@ class tba_tests;
     return tba_pkg::REG_RING_BASE + 12'(c) * tba_pkg::REG_RING_STRIDE + offset;
   endfunction
 
+  // Reads of ring 1's descriptors and grids open in cycle at
+  function int ring1_reads(longint at);
+    longint unsigned grid_lo = env.sw.grid_region + 4 * 1024 * 16384;
+    return env.ddr.reads_open_at(at, grid_lo, grid_lo + 4 * 1024 * 16384) +
+           env.ddr.reads_open_at(at, env.sw.ring_base[1], env.sw.ring_base[1] + 64 * env.sw.ring_size[1]);
+  endfunction
+
   // RING ABORT
   // Carrier 1's ring is aborted in mid-traffic and restarted between two
   // descriptor deadlines. Antenna 1 carries carrier 1 alone, so its aborted
@@ -567,6 +590,7 @@ class tba_tests;
     cfg.nco[0] = 32'hF000_0000;
     cfg.nco[1] = 32'h1000_0000;
     length = cycles(1_100_000);
+    env.ddr.record_bursts = 1;
     env.bus.wr(tba_pkg::REG_IRQ_ENABLE, 32'(1) << tba_pkg::IRQ_RING1_IDLE);
     setup(cfg, length, p);
     for (int c = 0; c < 2; c++) begin
@@ -578,14 +602,20 @@ class tba_tests;
 
     // abort in mid-traffic
     env.wait_until(env.model.frame_start(0) + 150000 + $urandom_range(20000));
+    // wait for reads of ring 1 itself
     repeat (30000) begin
-      if (env.ddr.reads_open >= 4) break;
+      if (env.ddr.reads_open >= 4 && ring1_reads(env.ctl.cycle) >= 2) break;
       @(negedge env.ctl.clk);
     end
     env.sw.hold[1] = 1;
     env.bus.write(ring_reg(1, tba_pkg::RING_CTRL), 32'h3, resp, u);
     $display("[test] ring 1 abort in cycle %0d with %0d reads in flight", u, env.ddr.reads_open);
     env.model.abort_at[1] = u;
+    begin
+      int n_open = ring1_reads(u);
+      $display("[test] %0d of them read for ring 1", n_open);
+      if (n_open > 0) env.hit["ring_abort reads_in_flight"] = 1;
+    end
     do env.bus.rd(ring_reg(1, tba_pkg::RING_STATUS), v);
     while (v[1:0] != tba_pkg::RING_IDLE && env.ctl.cycle < u + 60000);
     if (v[1:0] != tba_pkg::RING_IDLE) env.error("ring 1 not idle 60,000 cycles after its abort");
@@ -670,6 +700,7 @@ class tba_tests;
       end
       $display("[test] carrier 1: %0d symbols zeroed by the abort, %0d served after the restart", n_zero, n_after);
       if (n_zero == 0 || n_after == 0) env.error("the run covers no aborted or no restarted symbol");
+      else env.hit["ring_abort restart"] = 1;
     end
     env.summary("ring_abort");
   endtask
@@ -723,6 +754,7 @@ class tba_tests;
     if (kind == "win") begin
       next.set_window(0, 64);
       next.set_window_linear(1, 32);
+      next.nco[0] = 32'hF400_0000;
     end else next.ant_delay = '{8, 0, 10, 20};
     length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + tba_pkg::FRAME_CYC + 16 * 30720 + 60000);
     setup(cfg, length, p, next);
