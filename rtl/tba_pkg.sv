@@ -279,9 +279,26 @@ package tba_pkg;
     logic [6:0]                        cfr_pulse_len; // taps, 1 to 64
     logic [4:0]                        meter_log2;    // window of 2^k samples
     logic [15:0]                       clip_level;
-    logic [N_CAR-1:0][WIN_TAPS-1:0][15:0] win_coef;   // u1.15 rising window
-    logic [PULSE_TAPS-1:0][31:0]       pulse;         // cplx16_t, s1.14
   } cfg_t;
+
+  // TABLE LOAD (tba_regs to tba_cpw and tba_cfr)
+  // After every commit the register file sends the committed window and
+  // pulse tables, one tap per cycle, into the units' pending banks.
+  localparam int unsigned TAP_W = 6;
+
+  typedef enum logic [1:0] {
+    TBL_WIN0  = 2'd0,
+    TBL_WIN1  = 2'd1,
+    TBL_PULSE = 2'd2
+  } tbl_id_e;
+
+  typedef struct packed {
+    logic             valid;
+    tbl_id_e          id;
+    logic [TAP_W-1:0] tap;
+    logic             last;  // last tap of this table
+    logic [31:0]      data;  // window: u1.15 in [15:0], pulse: cplx16_t s1.14
+  } tbl_wr_t;
 
   // Immediate controls and status between tba_regs and the units
   typedef struct packed {

@@ -73,6 +73,7 @@ module tba_top
 
   // CONFIGURATION AND COMMANDS
   cfg_t                                  cfg;
+  tbl_wr_t                               tbl_wr;
   logic                                  commit;
   logic                                  commit_req;
   logic [ADVANCE_W-1:0]                  advance;
@@ -179,6 +180,7 @@ module tba_top
       .o_axil_rdata     (o_axil_rdata),
       .o_axil_rresp     (o_axil_rresp),
       .o_cfg            (cfg),
+      .o_tbl_wr         (tbl_wr),
       .i_commit         (commit),
       .o_commit_req     (commit_req),
       .o_advance        (advance),
@@ -387,7 +389,7 @@ module tba_top
       .i_lock            (lock),
       .i_out_sof         (out_sof),
       .i_flush           (flush),
-      .i_cfg             (cfg),
+      .i_tbl_wr          (tbl_wr),
       .i_play_valid      (play_valid),
       .i_play            (play),
       .o_play_ready      (play_ready),
@@ -430,6 +432,7 @@ module tba_top
       .i_rst_n (i_rst_n),
       .i_lock  (lock),
       .i_cfg   (cfg),
+      .i_tbl_wr(tbl_wr),
       .i_beat  (mix_beat),
       .o_beat  (cfr_beat),
       .o_evt   (evt[EVT_SRC_CFR])
