@@ -6,6 +6,10 @@ rtl/tba_ram_sp.sv
 rtl/tba_ram_2p.sv
 rtl/tba_delay_line.sv
 rtl/tba_pool.sv
+rtl/tba_regs_pkg.sv
+rtl/tba_regs_axil.sv
+rtl/tba_regs_cnt.sv
+rtl/tba_regs_tbl.sv
 rtl/tba_regs.sv
 rtl/tba_timer.sv
 rtl/tba_dma_ring.sv

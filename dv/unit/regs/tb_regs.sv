@@ -26,6 +26,7 @@ module tb_regs;
   logic      [           31:0]                 rdata;
   logic      [            1:0]                 rresp;
   cfg_t                                        cfg;
+  tbl_wr_t                                     tbl_wr;
   logic                                        commit;
   logic                                        commit_req;
   logic      [  ADVANCE_W-1:0]                 advance;
@@ -85,6 +86,7 @@ module tb_regs;
       .o_axil_rdata    (rdata),
       .o_axil_rresp    (rresp),
       .o_cfg           (cfg),
+      .o_tbl_wr        (tbl_wr),
       .i_commit        (commit),
       .o_commit_req    (commit_req),
       .o_advance       (advance),
@@ -135,6 +137,7 @@ module tb_regs;
       .o_axil_rdata    (s_rdata),
       .o_axil_rresp    (s_rresp),
       .o_cfg           (),
+      .o_tbl_wr        (),
       .i_commit        (commit),
       .o_commit_req    (),
       .o_advance       (),
@@ -193,6 +196,21 @@ module tb_regs;
   longint b_rise_cycle;
   longint r_rise_cycle;
   bit m_pend;  // commit request pending, as the model sees it
+
+  // table load as seen on o_tbl_wr
+  localparam int unsigned LOAD_WORDS = 3 * 64;
+  localparam int unsigned LOAD_START = 2;  // first word after the commit cycle
+  localparam int unsigned HOLD_LAST = LOAD_WORDS;  // table writes held from the commit to k + 192
+
+  typedef struct {
+    longint  cycle;
+    tbl_wr_t beat;
+  } beat_t;
+
+  typedef logic [31:0] load_t[LOAD_WORDS];
+
+  beat_t beats_q[$];
+  bit seen_reset;
 
   task automatic fail(string msg);
     errors++;
@@ -348,11 +366,63 @@ module tb_regs;
       c.win_len[k]     = model[b+12][6:0];
       c.nco_freq[k]    = model[b+16];
       for (int a = 0; a < 4; a++) c.gain[2*a+k] = model[b+20+12'(4*a)][15:0];
-      for (int i = 0; i < 64; i++) c.win_coef[k][i] = model[12'h400+12'(k*'h100+4*i)][15:0];
     end
-    for (int i = 0; i < 64; i++) c.pulse[i] = model[12'h600+12'(4*i)];
     return c;
   endfunction
+
+  // TABLE LOAD MODEL
+  function automatic logic [11:0] table_addr(int n);
+    int t;
+    int i;
+    t = n / 64;
+    i = n % 64;
+    return (t < 2) ? 12'h400 + 12'(t * 'h100 + 4 * i) : 12'h600 + 12'(4 * i);
+  endfunction
+
+  // Words of a load: both window tables and the pulse table as the registers hold them
+  function automatic load_t table_words();
+    load_t words;
+    for (int n = 0; n < LOAD_WORDS; n++) words[n] = model[table_addr(n)];
+    return words;
+  endfunction
+
+  // The next count beats are words 0 to count - 1 of a load, one per cycle
+  // from cycle k + LOAD_START
+  task automatic check_load(longint k, load_t words, int count = LOAD_WORDS);
+    while (cyc < k + LOAD_START + count + 1) next_cycle();
+    for (int n = 0; n < count; n++) begin
+      beat_t b;
+      if (beats_q.size() == 0) begin
+        fail($sformatf("load of cycle %0d: word %0d missing", k, n));
+        return;
+      end
+      b = beats_q.pop_front();
+      n_checks++;
+      if (b.cycle != k + LOAD_START + n || b.beat.id != tbl_id_e'(n / 64) ||
+          b.beat.tap != 6'(n % 64) || b.beat.last != (n % 64 == 63) || b.beat.data !== words[n])
+        fail($sformatf(
+             "load of cycle %0d, word %0d: cycle %0d id %0d tap %0d last %0d data %h, expected cycle %0d data %h",
+             k,
+             n,
+             b.cycle,
+             b.beat.id,
+             b.beat.tap,
+             b.beat.last,
+             b.beat.data,
+             k + LOAD_START + n,
+             words[n]
+             ));
+    end
+  endtask
+
+  task automatic check_no_load(string where);
+    n_checks++;
+    if (beats_q.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d table words, the first in cycle %0d", where, beats_q.size(), beats_q[0].cycle));
+      beats_q.delete();
+    end
+  endtask
 
   // AXI MASTER
   // Every task starts and ends at the check point of a cycle (negedge + 0.2).
@@ -771,6 +841,7 @@ module tb_regs;
   task automatic test_shadow();
     logic [31:0] v;
     logic [31:0] d;
+    longint k;
     cfg_t reset_bank;
     reset_bank = cfg;
     expect32("bank at reset equals the register reset values", 32'(cfg == cfg_of_model()), 1);
@@ -797,6 +868,8 @@ module tb_regs;
     @(negedge clk);
     commit = 1'b1;
     #0.2;
+    k = cyc;
+    check_no_load("before the first commit");
     n_checks++;
     if (cfg !== reset_bank) fail("frame bank changed in the commit cycle");
     next_cycle();
@@ -808,6 +881,7 @@ module tb_regs;
     rd(12'h010, v);
     expect32("IRQ_COMMIT set", v & (1 << IRQ_COMMIT), 1 << IRQ_COMMIT);
     wr(12'h010, 32'h1FFFF);
+    check_load(k, table_words());
   endtask
 
   // Commit pulse just before and just after the writes, cycle by cycle
@@ -832,18 +906,21 @@ module tb_regs;
     wait fork;
     rd(12'h008, v);
     expect32("COMMIT_REQ written in the commit cycle stays pending", v, 1);
+    check_load(k, table_words());
 
     // case 2: COMMIT_REQ handshake one cycle before the commit is consumed
     k = cyc + 5;
     drive_commit_at(k);  // clears the pending one
     rd(12'h008, v);
     expect32("COMMIT_REQ cleared by the commit", v, 0);
+    check_load(k, table_words());
     k = cyc + 5;
     write_at(k - 1, 12'h008, 32'h1);
     drive_commit_at(k);
     wait fork;
     rd(12'h008, v);
     expect32("COMMIT_REQ updated before the commit cycle is consumed", v, 0);
+    check_load(k, table_words());
 
     // case 3: shadow write handshake in the commit cycle misses it
     k = cyc + 5;
@@ -855,6 +932,7 @@ module tb_regs;
     if (cfg.dwpts_norm == 15'h1111) fail("shadow write in the commit cycle reached the bank");
     rd(12'h044, v);
     expect32("shadow holds the missed write", v, 32'h1111);
+    check_load(k, table_words());
 
     // case 4: shadow write handshake one cycle before the commit is taken
     k = cyc + 5;
@@ -868,6 +946,7 @@ module tb_regs;
     n_checks++;
     if (cfg !== cfg_of_model()) fail("frame bank differs from the registers");
     wr(12'h010, 32'h1FFFF);
+    check_load(k, table_words());
   endtask
 
   // Interrupt status, enable and the interrupt line
@@ -1140,6 +1219,245 @@ module tb_regs;
     expect32("DESC_LEAD reset", v, 16384);
   endtask
 
+  // TABLE LOAD TESTS
+  task automatic fill_tables(int percent, bit random_strobes);
+    logic [31:0] d;
+    logic [ 3:0] s;
+    for (int n = 0; n < LOAD_WORDS; n++) begin
+      if ($urandom_range(99) >= percent) continue;
+      d = $urandom;
+      s = random_strobes ? 4'($urandom) : 4'hF;
+      wr(table_addr(n), d, s);
+      model_write(find(table_addr(n)), d, s);
+    end
+  endtask
+
+  // A load after each commit, and commits that restart a running load
+  task automatic test_load();
+    load_t words;
+    longint k;
+    longint k2;
+    int restart[$];
+    for (int round = 0; round < 3; round++) begin
+      fill_tables((round == 0) ? 100 : 10, round == 2);
+      words = table_words();
+      k = cyc + 3;
+      drive_commit_at(k);
+      // reads during the load return the shadow
+      for (int j = 0; j < 4; j++) check_reg(find(table_addr($urandom_range(LOAD_WORDS - 1))));
+      check_load(k, words);
+      repeat (20) next_cycle();
+      check_no_load("after a load");
+    end
+
+    // second commit after 1, some, 191, 192 and 193 cycles
+    restart = '{1, 0, LOAD_WORDS - 1, LOAD_WORDS, LOAD_WORDS + 1};
+    restart[1] = 2 + $urandom_range(LOAD_WORDS - 4);
+    foreach (restart[j]) begin
+      fill_tables(5, 1'b0);
+      words = table_words();
+      k = cyc + 3;
+      drive_commit_at(k);
+      k2 = k + restart[j];
+      drive_commit_at(k2);
+      check_load(k, words, (restart[j] < LOAD_WORDS) ? restart[j] : LOAD_WORDS);
+      check_load(k2, words);
+      repeat (20) next_cycle();
+      check_no_load("after a restarted load");
+    end
+    wr(12'h010, 32'h1FFFF);
+  endtask
+
+  // Table writes that meet a load wait until it ends, other writes do not
+  task automatic test_load_write();
+    int saved_bp;
+    int offsets  [$];
+    saved_bp = bp_pct;
+    bp_pct   = 0;
+    fill_tables(100, 1'b0);
+    offsets = '{-2, -1, 0, 1, 2, 0, HOLD_LAST - 1, HOLD_LAST, HOLD_LAST + 1, HOLD_LAST + 2};
+    offsets[5] = 3 + $urandom_range(HOLD_LAST - 6);
+
+    // both channels in one handshake cycle h, commit in cycle k
+    foreach (offsets[j]) begin
+      load_t words;
+      logic [31:0] d;
+      logic [31:0] v;
+      longint k;
+      longint h;
+      longint exp_b;
+      int n;
+      n = $urandom_range(LOAD_WORDS - 1);
+      d = $urandom;
+      words = table_words();
+      k = cyc + 5;
+      h = k + offsets[j];
+      if (offsets[j] <= 0) begin
+        write_at(h, table_addr(n), d);
+        drive_commit_at(k);
+      end else begin
+        drive_commit_at(k);
+        write_at(h, table_addr(n), d);
+      end
+      wait fork;
+      model_write(find(table_addr(n)), d, 4'hF);
+      if (offsets[j] < 0) words[n] = model[table_addr(n)];
+      exp_b = (offsets[j] >= 0 && offsets[j] <= HOLD_LAST) ? k + HOLD_LAST + 2 : h + 1;
+      n_checks++;
+      if (b_rise_cycle != exp_b)
+        fail($sformatf(
+             "table write at commit offset %0d: BVALID in cycle %0d, expected %0d",
+             offsets[j],
+             b_rise_cycle,
+             exp_b
+             ));
+      check_load(k, words);
+      rd(table_addr(n), v);
+      expect32("table write after the load", v, model[table_addr(n)]);
+      check_no_load("after a load with a table write");
+    end
+
+    // AW and W apart inside the load, and a read of the held word
+    begin
+      load_t words;
+      logic [31:0] d;
+      logic [31:0] v;
+      logic [1:0] resp;
+      longint k;
+      int n;
+      n = $urandom_range(LOAD_WORDS - 1);
+      d = $urandom;
+      words = table_words();
+      k = cyc + 5;
+      drive_commit_at(k);
+      fork
+        begin
+          while (cyc < k + 10) next_cycle();
+          axi_write(table_addr(n), d, 4'hF, resp, 1, 10);
+          n_checks++;
+          if (resp !== AXI_RESP_OKAY) fail("held table write response");
+          n_checks++;
+          if (b_rise_cycle != k + HOLD_LAST + 2) fail("held table write with AW first");
+        end
+        begin
+          while (cyc < k + 40) next_cycle();
+          rd(table_addr(n), v);
+          expect32("held word reads the old value during the load", v, model[table_addr(n)]);
+        end
+      join
+      model_write(find(table_addr(n)), d, 4'hF);
+      check_load(k, words);
+      rd(table_addr(n), v);
+      expect32("held word after the load", v, model[table_addr(n)]);
+    end
+
+    // a shadow register write inside the load is not held
+    begin
+      load_t words;
+      logic [31:0] v;
+      longint k;
+      longint h;
+      words = table_words();
+      k = cyc + 5;
+      drive_commit_at(k);
+      h = k + 30;
+      write_at(h, 12'h044, 32'h0ABC);
+      wait fork;
+      model[12'h044] = 32'h0ABC;
+      n_checks++;
+      if (b_rise_cycle != h + 1) fail("shadow register write held by the load");
+      rd(12'h044, v);
+      expect32("shadow register written during the load", v, 32'h0ABC);
+      check_load(k, words);
+    end
+    wr(12'h010, 32'h1FFFF);
+    bp_pct = saved_bp;
+  endtask
+
+  // Reset in mid-load, then a read, a table write and a commit in the first cycle after reset
+  task automatic test_load_reset();
+    load_t words;
+    logic [31:0] v;
+    logic [31:0] sv;
+    logic [31:0] d;
+    logic [1:0] wresp;
+    logic [1:0] rresp_got;
+    longint k;
+    longint r;
+    longint r1;
+    longint b_cycle;
+    int saved_bp;
+    int n_read;
+    int n_write;
+    saved_bp = bp_pct;
+    bp_pct   = 0;
+    fill_tables(100, 1'b0);
+    words = table_words();
+    k = cyc + 3;
+    drive_commit_at(k);
+    while (cyc < k + 20 + $urandom_range(150)) next_cycle();
+    r = cyc + 1;
+    reset_dut(3);
+    r1 = cyc;
+    check_load(k, words, int'(r - k - 1));
+
+    n_read  = $urandom_range(LOAD_WORDS - 1);
+    n_write = $urandom_range(LOAD_WORDS - 1);
+    d       = $urandom;
+    fork
+      begin
+        axi_read(table_addr(n_read), v, rresp_got, sv);
+        expect32("table word after reset", v, 0);
+        expect32("table read response after reset", 32'(rresp_got), 0);
+      end
+      begin
+        axi_write(table_addr(n_write), d, 4'hF, wresp, 0, 0);
+        b_cycle = b_rise_cycle;
+      end
+      begin
+        commit = 1'b1;
+        next_cycle();
+        commit = 1'b0;
+      end
+    join
+    expect32("table write response after reset", 32'(wresp), 0);
+    // the readies are low in r1, so the write is taken in r1 + 1 and then held by the load
+    n_checks++;
+    if (b_cycle != r1 + HOLD_LAST + 2)
+      fail($sformatf(
+           "table write after reset: BVALID in cycle %0d, expected %0d", b_cycle, r1 + HOLD_LAST + 2
+           ));
+    words = table_words();
+    check_load(r1, words);
+    model_write(find(table_addr(n_write)), d, 4'hF);
+    rd(table_addr(n_write), v);
+    expect32("table write after reset", v, model[table_addr(n_write)]);
+    repeat (20) next_cycle();
+    check_no_load("after the load that followed reset");
+
+    // the next commit sends it
+    words = table_words();
+    k = cyc + 3;
+    drive_commit_at(k);
+    check_load(k, words);
+    wr(12'h010, 32'h1FFFF);
+    bp_pct = saved_bp;
+  endtask
+
+  // Table words on o_tbl_wr, known from the first reset on
+  always @(negedge clk) begin
+    #0.3;
+    if (seen_reset && $isunknown(tbl_wr)) begin
+      fail("o_tbl_wr unknown");
+    end else if (tbl_wr.valid) begin
+      beat_t b;
+      b.cycle = cyc;
+      b.beat  = tbl_wr;
+      beats_q.push_back(b);
+    end
+    if (!rst_n) seen_reset = 1'b1;
+  end
+
   // Handshake outputs of both copies agree
   always @(negedge clk) begin
     #0.3;
@@ -1174,6 +1492,7 @@ module tb_regs;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     if (!$value$plusargs("BP=%d", bp_pct)) bp_pct = 30;
     errors       = 0;
+    seen_reset   = 1'b0;
     n_checks     = 0;
     cyc          = 0;
     rst_n        = 1'b0;
@@ -1227,6 +1546,20 @@ module tb_regs;
       reset_dut(3);
       test_reset();
     end
+    if (test_name == "all" || test_name == "load") begin
+      reset_dut(3);
+      test_load();
+    end
+    if (test_name == "all" || test_name == "load_write") begin
+      reset_dut(3);
+      test_load_write();
+    end
+    if (test_name == "all" || test_name == "load_reset") begin
+      reset_dut(3);
+      test_load_reset();
+    end
+    repeat (LOAD_WORDS + 4) next_cycle();
+    check_no_load("end of test");
 
     $display("%s: %0d checks, %0d cycles", test_name, n_checks, cyc);
     if (n_checks < 20) fail("too few checks");

@@ -58,6 +58,7 @@ module tb_regs_hdr;
       .o_axil_rdata    (rdata),
       .o_axil_rresp    (rresp),
       .o_cfg           (),
+      .o_tbl_wr        (),
       .i_commit        (1'b0),
       .o_commit_req    (),
       .o_advance       (),
