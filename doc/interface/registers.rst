@@ -36,8 +36,9 @@ Shadow and frame banks
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Registers marked S in the map are shadowed. Software writes and reads the
-shadow. The units use the frame bank, which takes the whole shadow when the
-timer pulses its commit:
+shadow. The units use the frame bank, which takes the whole shadow apart from
+the window and pulse tables when the timer pulses its commit. The tables reach
+the units through the table load below.
 
 - Software sets ``CTRL.COMMIT_REQ``. At the next record-time frame boundary
   the timer commits (cut-off and cycle in the timing section).
@@ -50,6 +51,45 @@ timer pulses its commit:
 - A ``COMMIT_REQ`` write whose handshake completes in cycle k stays pending
   after the commit (the set wins).
 - After reset both banks hold the reset values of the map.
+
+Table load
+~~~~~~~~~~
+
+After every commit the register file sends the window and pulse tables on
+``o_tbl_wr`` (``tbl_wr_t``), one word per cycle, and the units write them into
+their own pending banks. With the commit in cycle k:
+
+- Word n (0 to 191) is on ``o_tbl_wr`` in cycle k + 2 + n with ``valid``
+  high, so the load takes cycles k + 2 to k + 193.
+- Words 0 to 63 are TBL_WIN0 taps 0 to 63, words 64 to 127 are TBL_WIN1 taps 0
+  to 63 and words 128 to 191 are TBL_PULSE taps 0 to 63. ``last`` is high on
+  tap 63 of each table.
+- ``data`` is the value a read of that table address returns in cycle k: the
+  window coefficient in [15:0] with [31:16] zero, or the pulse tap with I in
+  [15:0] and Q in [31:16]. A table write whose update cycle is k or earlier is
+  therefore in the load, as with the frame bank.
+- Outside a load every field of ``o_tbl_wr`` is 0.
+
+A table write (0x400 to 0x6FF) never takes effect in cycles k to k + 192.
+If the later of its AW and W handshakes completes in that interval, the write
+is held in the slave and takes effect in cycle k + 194, which is its update
+cycle (``BVALID`` rises in k + 194, response OKAY). The load therefore always
+sends the tables of the commit, and the held write goes into the next load.
+Note that writes are served one at a time, so any write behind a held one
+waits as well. Writes to other addresses and all reads are not held, and a
+table read during the load returns the shadow value, which the load leaves
+unchanged.
+
+Special cases:
+
+- A commit in cycle k' during a load (k < k' <= k + 192) starts the load
+  again. The old load ends with its word of cycle k' + 1, and word 0 of the
+  new load is in cycle k' + 2. This cannot happen in operation, because the
+  timer commits at most once per frame.
+- Reset stops a load. If ``i_rst_n`` is low in cycle r, ``o_tbl_wr`` is 0 from
+  cycle r + 1, and the table then being sent never gets its ``last``. A write
+  held by the load is lost with the reset, like any write in flight. No load
+  follows reset, so the units get tables only after the first commit.
 
 Register map
 ~~~~~~~~~~~~
@@ -104,8 +144,9 @@ Offset                Name                 Access  Reset         Fields
 0x208 + 0x10a         METER_PEAK           WC      -             [31:0] peak, write bit 0 to clear
 0x20C + 0x10a         METER_CLIP           WC      -             [31:0] clip count, write bit 0 to clear
 0x400 + 0x100c + 4i   WIN (tap i)          RW S    0             [15:0] window coefficient i of carrier c,
-                                                                 i = 0 to 63, u1.15
-0x600 + 4i            PULSE (tap i)        RW S    0             [31:0] CFR pulse tap i, I [15:0], Q [31:16]
+                                                                 i = 0 to 63, u1.15, sent by the table load
+0x600 + 4i            PULSE (tap i)        RW S    0             [31:0] CFR pulse tap i, I [15:0], Q [31:16],
+                                                                 sent by the table load
 ====================  ===================  ======  ============  ==============================================
 
 Every other address is unmapped. The values of ``ADVANCE``, ``DESC_LEAD``,
