@@ -64,14 +64,14 @@ their own pending banks. With the commit in cycle k:
 - Words 0 to 63 are TBL_WIN0 taps 0 to 63, words 64 to 127 are TBL_WIN1 taps 0
   to 63 and words 128 to 191 are TBL_PULSE taps 0 to 63. ``last`` is high on
   tap 63 of each table.
-- ``data`` is the value a read of that table address returns in cycle k: the
+- ``data`` is the value that the table register holds in cycle k: the
   window coefficient in [15:0] with [31:16] zero, or the pulse tap with I in
   [15:0] and Q in [31:16]. A table write whose update cycle is k or earlier is
   therefore in the load, as with the frame bank.
 - Outside a load every field of ``o_tbl_wr`` is 0.
 
-A table write (0x400 to 0x6FF) never takes effect in cycles k to k + 192.
-If the later of its AW and W handshakes completes in that interval, the write
+No table write (0x400 to 0x6FF) takes effect in cycles k + 1 to k + 193.
+A table write whose later AW or W handshake completes in cycles k to k + 192
 is held in the slave and takes effect in cycle k + 194, which is its update
 cycle (``BVALID`` rises in k + 194, response OKAY). The load therefore always
 sends the tables of the commit, and the held write goes into the next load.
@@ -86,8 +86,8 @@ Special cases:
   again. The old load ends with its word of cycle k' + 1, and word 0 of the
   new load is in cycle k' + 2. This cannot happen in operation, because the
   timer commits at most once per frame.
-- Reset stops a load. If ``i_rst_n`` is low in cycle r, ``o_tbl_wr`` is 0 from
-  cycle r + 1, and the table then being sent never gets its ``last``. A write
+- Reset stops a load. If ``i_rst_n`` goes low in cycle r, ``o_tbl_wr`` is 0
+  from cycle r + 1, and the table then being sent never gets its ``last``. A write
   held by the load is lost with the reset, like any write in flight. No load
   follows reset, so the units get tables only after the first commit.
 
