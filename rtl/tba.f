@@ -2,6 +2,7 @@ rtl/tba_pkg.sv
 rtl/tba_dma_pkg.sv
 rtl/tba_fft_pkg.sv
 rtl/tba_grid_pkg.sv
+rtl/tba_cpw_pkg.sv
 rtl/tba_ram_sp.sv
 rtl/tba_ram_2p.sv
 rtl/tba_delay_line.sv
@@ -27,6 +28,8 @@ rtl/tba_fft_writer.sv
 rtl/tba_fft.sv
 rtl/tba_cpw_mul.sv
 rtl/tba_cpw_window.sv
+rtl/tba_cpw_queue.sv
+rtl/tba_cpw_bank.sv
 rtl/tba_cpw.sv
 rtl/tba_duc_mul.sv
 rtl/tba_duc_hb1.sv
