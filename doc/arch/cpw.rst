@@ -7,6 +7,23 @@ so stage k of the pipeline always works on output time T - 17 + k and no
 stream needs a sample counter. The sample's position in its symbol comes
 from a subtraction of the symbol's start from T.
 
+The unit is split into five modules:
+
+=====================  ==============================================================
+Module                 Contents
+=====================  ==============================================================
+``tba_cpw``            time base, frame marker, slot pipeline, overlap state, suffix
+                       buffer, output beat and events
+``tba_cpw_queue``      symbol queues, hand-over, queue state, free sequencer and
+                       page-free port, ``o_busy``
+``tba_cpw_bank``       table load, window banks, bank choice per stream, coefficient
+                       read and gains
+``tba_cpw_window``     window arithmetic
+``tba_cpw_mul``        two-stage 16 x 17 multiplier
+=====================  ==============================================================
+
+The play record type and the queue and bank sizes are in ``tba_cpw_pkg``.
+
 Symbol queues
 ~~~~~~~~~~~~~
 
@@ -32,9 +49,9 @@ Stage    Work
 0        head entry of the slot's stream (24-to-1 select)
 1        T - t_start in samples (28-bit subtract)
 2        active, gate, window, overlap and ramp tests, body index, table
-         indices (12-bit compares)
+         indices (12-bit compares), bank choice of the stream
 3        pool read request, normal free, queue and overlap state updates,
-         first level of the table select
+         first level of the table select (table and low tap bits)
 4        second level of the table select, read request shown
 5        gains: r or 1.0, f or 0, ramp gain or 1.0
 7        suffix buffer read
@@ -80,16 +97,56 @@ Frame marker
 
 A 23-bit counter follows output time + 17 within the frame. It is loaded when
 that time reaches 0 (the first frame after a lock) or from ``i_out_sof``,
-and an assertion checks the two agree. It marks sample 0 of every frame for
-``sof`` and switches the window tables in stage 2, one cycle before they are
-read.
+and an assertion checks the two agree. It marks sample 0 of every frame of
+each stream for ``sof`` and for the bank switch in stage 2, one cycle before
+the tables are read.
+
+Window banks
+~~~~~~~~~~~~
+
+The window tables arrive on ``i_tbl_wr`` one tap per cycle, after every
+commit of the register file. The port is registered first, so that only
+26 flops see the short paths from the neighbouring block. The flat
+2,048-bit table bus of the earlier design needed hold buffers on every bank
+flop, which the layout could not place.
+
+Each carrier has two banks of 64 x 16 bits and a ``latest`` bit. A load
+writes the bank that is not the latest, and its last tap flips ``latest``.
+Three bits per stream choose the bank for every slot:
+
+==============  ===============================================================
+Register        Meaning
+==============  ===============================================================
+``force_r``     bank in force on the stream; takes ``latest`` at the stream's
+                sample 0 of a frame, and follows it on every slot until the
+                first frame start after a lock
+``symbol_r``    bank of the playing symbol, taken from the bank in force at its
+                sample 0
+``previous_r``  bank of the previous symbol, for the falling window
+==============  ===============================================================
+
+The rising window and the ramp read the symbol's bank, and the falling
+window reads the previous symbol's bank. A symbol that was not played from
+sample 0 never lends its suffix, and it reads the bank in force. All bits
+are reset, and the banks are not.
+
+The three reads (rise, fall and ramp) each select one of 256 coefficients.
+Stage 3 picks the table and the low three tap bits in each group of eight
+taps (eight 32-to-1 selects per read), and stage 4 picks the group. The
+gains are formed in stage 5 and delayed to the window inputs.
+
+A load must not write a bank that a stream uses. The assertion
+``a_bank_free`` checks this for the bank in force once the frame marker
+runs, and ``a_load_order`` and ``a_load_last`` check the tap order and the
+``last`` flag of every window table.
 
 Storage
 ~~~~~~~
 
 The suffix buffer holds 16,384 bits in two 256 x 32 macros. A Yosys count of
-the elaborated unit gives 7,568 flip-flops, of which the symbol entries take
-3,264 (24 entries of 136 bits) and the window tables 2,048.
+the elaborated unit gives 9,676 flip-flops, of which the symbol entries take
+3,264 (24 entries of 136 bits), the window banks 4,096 and the table load
+and bank choice 56.
 
 Unit tests
 ~~~~~~~~~~
@@ -115,5 +172,21 @@ flush        flush in mid-symbol, a symbol offered during the flush, restart
 queue        four offers at once to one stream, taken as the head finishes
 frame        symbols across the first frame boundary after the lock, table
              switch and sof
+switch       all eight streams across a frame boundary where both tables
+             change, with overlap, ramps before the boundary and a symbol
+             whose ramp-down falls after it; run with W = 64 and W = 24, and
+             the frame's load ending exactly 17 cycles before the frame start
+unlocked     tables loaded only while unlocked, then once while locked before
+             the first frame start, with symbols playing across that load and
+             across the frame start
+relock       flush in mid-symbol, unlock, a load while unlocked, relock and
+             play with the new tables
 reset        reset in mid-traffic, an offer in the first cycle after reset
 ===========  ===============================================================
+
+The model drives every table through ``i_tbl_wr`` (window words with random
+upper bits, then a pulse table), keeps each load with the cycle of its last
+tap, and derives the table of every window product from the rules of the
+specification. The switch runs fail unless enough overlap samples take
+their two windows from different loads and enough samples use a table no
+longer in force.

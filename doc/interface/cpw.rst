@@ -77,10 +77,43 @@ CP (j < L) is read from index 2048 - L + j. Body index n lives in
   [-32768, 32767]. A sample with both overlap and ramp-down is rounded twice.
   Samples outside both keep their pool value exactly. There is no saturation
   event; with r[i] + f[i] <= 1 and c[i] <= 1 no sample can saturate.
-- Window table. Both carriers' tables are taken from
-  ``i_cfg.win_coef`` at the frame marker, so every sample from sample 0 of a
-  frame on uses that frame's table. Until the first frame start after a lock
-  the table follows ``i_cfg`` directly.
+- Window table. Each stream takes the latest complete table of its carrier
+  (see Table load) at its own sample 0 of every frame, and that table is in
+  force until its sample 0 of the next frame. A symbol uses the table in
+  force at its first sample for its rising window and its ramp-down, and the
+  falling window on the previous symbol's suffix comes from the previous
+  symbol's table. When the table changes at a frame start, the first W
+  samples of the first symbol of the new frame are therefore
+  y[j] = round(r_new[j] x[j] + f_old[j] p[j]) with f_old[j] = c_old[W - 1 - j],
+  and the last symbol of the old frame, ramp-down included, uses only the
+  old table, even where it runs past the frame start.
+- Before the first frame start after a lock, the table in force is the
+  latest complete one at each sample, a load being complete for samples
+  shown 17 or more cycles after its last tap. A symbol taken too late to play its
+  first sample also uses the table in force at each of its samples.
+
+Table load
+~~~~~~~~~~
+
+``i_tbl_wr`` carries one table tap per cycle while ``valid`` is high. Taps of
+``TBL_WIN0`` and ``TBL_WIN1`` are the coefficients c[``tap``] of carrier 0
+and carrier 1, u1.15 in bits [15:0] of ``data``. The upper bits and every
+``TBL_PULSE`` tap are ignored. Each carrier has two banks. A load writes the
+bank that is not the latest complete one, and the tap with ``last`` makes
+that bank the latest.
+
+The sender must keep these rules:
+
+- A table is sent as taps 0 to 63 in consecutive cycles, with ``last`` on
+  tap 63 and on no other tap.
+- The last tap of a load must be on the port at least 17 cycles before the
+  frame start that is to use it, that is, at out_time <= 4,915,200 f - 17
+  for frame f.
+- The bank being loaded must not be in use. While locked, a carrier can
+  therefore take at most one load between two frame starts, and a load must
+  not begin before every symbol that started in the previous frame has
+  ended and the first 64 samples of the symbol after it have been selected.
+- While unlocked, loads can follow each other at any rate.
 
 Page reads and frees
 ~~~~~~~~~~~~~~~~~~~~
