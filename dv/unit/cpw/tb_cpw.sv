@@ -13,16 +13,18 @@ module tb_cpw;
   localparam longint FLUSH_AT = 16 * 1800;
   localparam int FLUSH_LEN = 200;
   localparam longint SELECT_LEAD = AHEAD + 1;  // a symbol taken later than T - 18 misses sample T
+  localparam longint NEVER = -(longint'(1) << 40);  // frees may come before output time 0
 
   // CLOCK, RESET AND TIME BASE
-  logic   clk = 1'b0;
-  logic   rst_n = 1'b0;
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
   longint out_time = LOCK_TIME - 20;
-  logic   locked = 1'b0;
-  logic   lock = 1'b0;
-  logic   flush = 1'b0;
-  logic   out_sof;
-  cfg_t   cfg;
+  logic locked = 1'b0;
+  logic lock = 1'b0;
+  logic flush = 1'b0;
+  logic out_sof;
+  logic check_off = 1'b0;  // beat checks paused around an unlock
+  tbl_wr_t tbl_wr = '0;
 
   always #1 clk = ~clk;
 
@@ -60,7 +62,7 @@ module tb_cpw;
       .i_lock           (lock),
       .i_out_sof        (out_sof),
       .i_flush          (flush),
-      .i_cfg            (cfg),
+      .i_tbl_wr         (tbl_wr),
       .i_play_valid     (play_valid),
       .i_play           (play),
       .o_play_ready     (play_ready),
@@ -114,7 +116,7 @@ module tb_cpw;
   int body_q[MAX_SYM][NFFT];
   int page_owner[N_PAGE];
   longint page_last_read[N_PAGE];
-  longint page_free_time[MAX_SYM][PAGES_PER_SYM];
+  longint page_free_time[MAX_SYM][PAGES_PER_SYM];  // NEVER until freed
   int free_list[$];
   int errors = 0;
   int beats_checked = 0;
@@ -127,7 +129,8 @@ module tb_cpw;
   int bulk_frees = 0;
   longint flush_start = -1;
   longint flush_end = -1;
-  logic [N_CAR-1:0][WIN_TAPS-1:0][15:0] frame_table[2];  // tables in force in frames 0 and 1
+  int switch_samples = 0;  // overlap samples whose two windows come from different loads
+  int kept_samples = 0;  // samples whose symbol keeps a table no longer in force
   string test_name;
 
   task automatic fail(string msg);
@@ -147,6 +150,63 @@ module tb_cpw;
     return syms[k].t_start + 16 * j + 2 * syms[k].stream;
   endfunction
 
+  // WINDOW TABLE LOADS
+  // Every load sends both window tables and then a pulse table, one tap per
+  // cycle. The model keeps each window table with the output time of the
+  // cycle in which its last tap is on the port.
+  localparam longint LOAD_LEAD = 17;  // last tap to the first frame sample that uses it
+  localparam longint FRAME_LONG = longint'(FRAME_CYC);  // keeps time arithmetic signed
+
+  typedef logic [WIN_TAPS-1:0][15:0] win_table_t;
+  typedef logic [N_CAR-1:0][WIN_TAPS-1:0][15:0] win_tables_t;
+
+  typedef struct {
+    int         car;
+    longint     last_time;
+    win_table_t coef;
+  } load_t;
+
+  load_t loads[$];
+
+  function automatic int latest_load(int car, longint t);
+    for (int n = loads.size() - 1; n >= 0; n--) begin
+      if (loads[n].car == car && loads[n].last_time <= t - LOAD_LEAD) return n;
+    end
+    return -1;
+  endfunction
+
+  // The window words carry random upper bits, which the unit must ignore
+  task automatic load_tables(win_tables_t tables);
+    for (int c = 0; c <= N_CAR; c++) begin
+      for (int i = 0; i < WIN_TAPS; i++) begin
+        tbl_wr_t w;
+        @(posedge clk);
+        w.valid = 1'b1;
+        w.id    = tbl_id_e'(c);
+        w.tap   = TAP_W'(i);
+        w.last  = (i == WIN_TAPS - 1);
+        w.data  = (c < N_CAR) ? {16'($urandom), tables[c][i]} : $urandom;
+        tbl_wr <= w;
+        if (c < N_CAR && i == WIN_TAPS - 1)
+          loads.push_back('{car: c, last_time: out_time + 1, coef: tables[c]});
+      end
+    end
+    @(posedge clk);
+    tbl_wr <= '0;
+  endtask
+
+  // Moves the time base while unlocked, keeping the loads already complete
+  task automatic set_time(longint value);
+    longint old_time;
+    @(posedge clk);
+    old_time = out_time;
+    load_time  <= 1'b1;
+    load_value <= value;
+    @(posedge clk);
+    load_time <= 1'b0;
+    foreach (loads[n]) loads[n].last_time -= old_time + 2 - value;
+  endtask
+
   // MODEL
   // Round half up from u1.15 products, then saturate to s2.13
   function automatic int round_sat(longint value);
@@ -157,8 +217,25 @@ module tb_cpw;
     return int'(r);
   endfunction
 
-  function automatic int coef(int car, int index, longint t);
-    return int'(frame_table[(t>=FRAME_CYC)?1 : 0][car][index]);
+  // Load in force for stream s at output time t: the latest complete one at
+  // the stream's own sample 0 of the frame, or at t before the first frame
+  function automatic int load_in_force(int s, longint t);
+    longint at;
+    at = t;
+    if (t >= 2 * s) at = ((t - 2 * s) / FRAME_LONG) * FRAME_LONG + 2 * s;
+    return latest_load(s % N_CAR, at);
+  endfunction
+
+  // A symbol keeps the load in force at its first sample; one that missed
+  // its first samples follows the stream
+  function automatic int symbol_load(int k, longint t);
+    if (!whole(k)) return load_in_force(syms[k].stream, t);
+    return load_in_force(syms[k].stream, sample_time(k, 0));
+  endfunction
+
+  function automatic int coef(int load, int index);
+    if (load < 0) return 0;
+    return int'(loads[load].coef[index]);
   endfunction
 
   function automatic bit dropped_at(int k, longint t);
@@ -210,14 +287,19 @@ module tb_cpw;
       int w;
       int xi;
       int xq;
-      int car;
       int prev;
       bit overlap;
+      int own;
       j = int'((t - syms[k].t_start) / 16);
       if (j >= syms[k].gate_len) return;
       gate = 1;
       w = (syms[k].win_len > 64) ? 64 : syms[k].win_len;
-      car = s % 2;
+      own = symbol_load(k, t);
+      if (own < 0) begin
+        errors++;
+        $error("t %0d stream %0d: no window table loaded", t, s);
+      end
+      if (own != load_in_force(s, t)) kept_samples++;
       xi = 0;
       xq = 0;
       if (!syms[k].zero && !syms[k].late) begin
@@ -235,18 +317,21 @@ module tb_cpw;
         si = 0;
         sq = 0;
         if (overlap) suffix(prev, j, si, sq);
-        ai = longint'(coef(car, j, t)) * xi;
-        aq = longint'(coef(car, j, t)) * xq;
+        ai = longint'(coef(own, j)) * xi;
+        aq = longint'(coef(own, j)) * xq;
         if (overlap) begin
-          ai += longint'(coef(car, w - 1 - j, t)) * si;
-          aq += longint'(coef(car, w - 1 - j, t)) * sq;
+          int pred;
+          pred = symbol_load(prev, sym_end(prev) - 16);
+          if (pred != own) switch_samples++;
+          ai += longint'(coef(pred, w - 1 - j)) * si;
+          aq += longint'(coef(pred, w - 1 - j)) * sq;
         end
         xi = round_sat(ai);
         xq = round_sat(aq);
       end
       if (syms[k].last_tx && (j + w >= syms[k].gate_len)) begin
         int g;
-        g  = coef(car, syms[k].gate_len - 1 - j, t);
+        g  = coef(own, syms[k].gate_len - 1 - j);
         xi = round_sat(longint'(g) * xi);
         xq = round_sat(longint'(g) * xq);
       end
@@ -281,7 +366,7 @@ module tb_cpw;
 
   // BEAT CHECKER
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && !check_off) begin
       bit exp_valid;
       exp_valid = locked && (out_time % 2 == 0) && (out_time > LOCK_TIME + 2);
       if (out_time > LOCK_TIME + 2 && beat.valid !== exp_valid) begin
@@ -363,9 +448,9 @@ module tb_cpw;
   // Expected class of each page's free, checked once the run is over
   task automatic check_frees();
     longint rel_trigger[MAX_SYM];
-    longint rel_first[MAX_SYM];
-    longint rel_last[MAX_SYM];
-    int     rel_count[MAX_SYM];
+    longint rel_first  [MAX_SYM];
+    longint rel_last   [MAX_SYM];
+    int     rel_count  [MAX_SYM];
     int     isolated;
     isolated = 0;
     for (int k = 0; k < n_sym; k++) begin
@@ -377,7 +462,7 @@ module tb_cpw;
         longint t_normal;
         longint trigger;
         got = page_free_time[k][p];
-        if (got < 0) begin
+        if (got == NEVER) begin
           fail($sformatf("symbol %0d page %0d (%0d) never freed", k, p, syms[k].pages[p]));
           continue;
         end
@@ -402,7 +487,8 @@ module tb_cpw;
         rel_trigger[k] = trigger;
         rel_count[k]++;
         if (got < trigger || got > trigger + BULK_BOUND)
-          fail($sformatf("symbol %0d page %0d: freed at %0d, bulk trigger %0d", k, p, got, trigger));
+          fail($sformatf("symbol %0d page %0d: freed at %0d, bulk trigger %0d", k, p, got, trigger
+               ));
       end
     end
     // A release with no other one near it starts three or four cycles after
@@ -419,7 +505,13 @@ module tb_cpw;
       isolated++;
       if (rel_first[k] < rel_trigger[k] + 3 || rel_first[k] > rel_trigger[k] + 4
           || rel_last[k] > rel_trigger[k] + 3 + 2 * rel_count[k])
-        fail($sformatf("symbol %0d: release at %0d freed from %0d to %0d", k, rel_trigger[k], rel_first[k], rel_last[k]));
+        fail($sformatf(
+             "symbol %0d: release at %0d freed from %0d to %0d",
+             k,
+             rel_trigger[k],
+             rel_first[k],
+             rel_last[k]
+             ));
     end
     $display("%0d isolated bulk releases timed exactly", isolated);
   endtask
@@ -443,7 +535,7 @@ module tb_cpw;
     syms[k].dropped = 0;
     for (int p = 0; p < PAGES_PER_SYM; p++) begin
       syms[k].pages[p] = -1;
-      page_free_time[k][p] = -1;
+      page_free_time[k][p] = NEVER;
     end
     for (int n = 0; n < NFFT; n++) begin
       body_i[k][n] = $urandom_range(65535) - 32768;
@@ -668,9 +760,11 @@ module tb_cpw;
     return table_out;
   endfunction
 
-  task automatic random_table(int car, int max_value);
-    for (int i = 0; i < WIN_TAPS; i++) cfg.win_coef[car][i] = 16'($urandom_range(max_value));
-  endtask
+  function automatic win_table_t random_table(int max_value);
+    win_table_t table_out;
+    for (int i = 0; i < WIN_TAPS; i++) table_out[i] = 16'($urandom_range(max_value));
+    return table_out;
+  endfunction
 
   // SCENARIOS
   task automatic scenario_basic();
@@ -775,7 +869,7 @@ module tb_cpw;
       int     late_k;
       longint best;
       late_k = 3 * 3 + 2;
-      best = -1;
+      best   = -1;
       for (int m = 0; m < n_sym; m++) begin
         if (((syms[m].stream + m % 3) % 4 == 0) || ((syms[m].stream + m % 3) % 4 == 3)) begin
           for (int p = 0; p < PAGES_PER_SYM; p++) begin
@@ -829,10 +923,51 @@ module tb_cpw;
     end
   endtask
 
+  // Back-to-back symbols on all eight streams across the first frame
+  // boundary after the lock, where the window tables change. Streams 3 and
+  // 6 ramp down before the boundary, and stream 5 plays a symbol across it
+  // whose ramp-down must keep the old table. Only stream 5 plays a second
+  // symbol after the boundary, to stay within what the pool writer can fill.
+  task automatic scenario_switch(int win);
+    for (int s = 0; s < N_STREAM; s++) begin
+      longint t;
+      int     k;
+      t = FRAME_CYC - 16 * (CP_NORM + NFFT);
+      if (s == 5) begin
+        t = FRAME_CYC - 16 * 1000;
+        void'(add_symbol(
+            s, t - 16 * (CP_NORM + NFFT), CP_NORM, CP_NORM + NFFT, 1'b0, 1'b0, win, 20000
+        ));
+        k = add_symbol(s, t, CP_NORM, CP_NORM + NFFT, 1'b1, 1'b0, win, 20000);
+        void'(add_run(s, sym_end(k), 1, 1'b0, win, 1'b1, 300, 2000));
+      end else begin
+        bit ramp;
+        ramp = (s == 3) || (s == 6);
+        void'(add_symbol(
+            s, t, CP_NORM, ramp ? CP_NORM + NFFT - 100 : CP_NORM + NFFT, ramp, 1'b0, win, 20000
+        ));
+        void'(add_symbol(
+            s, FRAME_CYC, CP_NORM_FIRST, CP_NORM_FIRST + NFFT, 1'b1, 1'b0, win, 20000
+        ));
+      end
+    end
+  endtask
+
+  // Symbols from before the first frame start into frame 0, with tables
+  // loaded only before the lock and once before the frame start
+  task automatic scenario_unlocked();
+    for (int s = 0; s < N_STREAM; s++) begin
+      void'(add_run(s, 16 * (-1000 + 271 * s), 2, 1'b0, 40 + 3 * s, 1'b1, 300, 3000));
+    end
+  endtask
+
   // MAIN
   localparam longint RESET_AT = 16 * 2000;
+  localparam longint RELOCK_FLUSH_AT = 16 * 4000;
+  localparam longint UNLOCKED_LOAD_AT = -8000;
   longint run_end;
   longint reset_release;
+  int     relock_load;  // carrier 0 table loaded while unlocked before the relock
 
   task automatic bring_up();
     repeat (4) @(posedge clk);
@@ -844,20 +979,68 @@ module tb_cpw;
     lock <= 1'b0;
   endtask
 
-  // The table follows the frame bank until frame 0 starts, then holds
+  // One load right after the lock, one for frame 0, one for frame 1 and
+  // one inside frame 1, once the first symbols of the frame no longer read
+  // the tables of frame 0
   task automatic start_tables();
     fork
       begin
+        win_tables_t tables;
+        tables[0] = raised_cosine(64);
+        tables[1] = random_table(36000);
+        load_tables(tables);
         while (out_time < -300) @(posedge clk);
-        cfg.win_coef[0] = raised_cosine(48);
-        frame_table[0]  = cfg.win_coef;
+        tables[0] = raised_cosine(48);
+        load_tables(tables);
         while (out_time < 1000) @(posedge clk);
-        random_table(0, 40000);
-        random_table(1, 40000);
-        frame_table[1] = cfg.win_coef;
-        while (out_time < FRAME_CYC + 1000) @(posedge clk);
-        random_table(0, 20000);
-        random_table(1, 20000);
+        tables[0] = random_table(40000);
+        tables[1] = random_table(40000);
+        load_tables(tables);
+        while (out_time < FRAME_LONG + 4000) @(posedge clk);
+        tables[0] = random_table(20000);
+        tables[1] = random_table(20000);
+        load_tables(tables);
+      end
+    join_none
+  endtask
+
+  // Frame 1 tables end exactly LOAD_LEAD cycles before the frame start
+  task automatic switch_tables();
+    fork
+      begin
+        win_tables_t tables;
+        tables[0] = raised_cosine(64);
+        tables[1] = raised_cosine(32);
+        load_tables(tables);
+        while (out_time < -300) @(posedge clk);
+        tables[0] = random_table(32768);
+        tables[1] = random_table(32768);
+        load_tables(tables);
+        while (out_time < FRAME_LONG - LOAD_LEAD - 2 * longint'(WIN_TAPS) - 1) @(posedge clk);
+        tables[0] = random_table(32768);
+        tables[1] = random_table(32768);
+        load_tables(tables);
+        if (loads[loads.size()-1].last_time != FRAME_LONG - LOAD_LEAD)
+          fail($sformatf("frame 1 load ended at %0d", loads[loads.size()-1].last_time));
+      end
+    join_none
+  endtask
+
+  task automatic unlocked_tables();
+    win_tables_t tables;
+    tables[0] = random_table(32768);
+    tables[1] = random_table(32768);
+    load_tables(tables);
+    tables[0] = raised_cosine(60);
+    tables[1] = random_table(32768);
+    load_tables(tables);
+    set_time(LOCK_TIME - 20);
+    fork
+      begin
+        while (out_time < UNLOCKED_LOAD_AT) @(posedge clk);
+        tables[0] = random_table(32768);
+        tables[1] = raised_cosine(50);
+        load_tables(tables);
       end
     join_none
   endtask
@@ -877,9 +1060,6 @@ module tb_cpw;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
-    cfg = '0;
-    cfg.win_coef[0] = raised_cosine(64);
-    random_table(1, 36000);
     for (int p = 0; p < N_PAGE; p++) begin
       page_owner[p] = -1;
       page_last_read[p] = -(longint'(1) << 40);
@@ -906,6 +1086,8 @@ module tb_cpw;
       load_value <= LOCK_TIME - 40;
       @(posedge clk);
       load_time <= 1'b0;
+      // The reset leaves the banks but not which one is the latest
+      loads.delete();
       repeat (8) @(posedge clk);
       clear_model();
       abort = 1'b0;
@@ -936,23 +1118,74 @@ module tb_cpw;
              syms[0].accept_time,
              reset_release
              ));
+    end else if (test_name == "relock") begin
+      // Epoch A is flushed in mid-symbol, the lock drops, new tables arrive
+      // while unlocked, and epoch B plays from a new lock with those tables
+      for (int s = 0; s < N_STREAM; s++)
+      void'(add_run(s, 16 * (40 + 199 * s), 2, 1'b0, 24, 1'b0, 300, 3000));
+      bring_up();
+      start_tables();
+      fork
+        run_handover();
+        do_flush(RELOCK_FLUSH_AT, FLUSH_LEN);
+      join
+      check_frees();
+      if (free_list.size() != N_PAGE)
+        fail($sformatf("%0d pages not returned before the relock", N_PAGE - free_list.size()));
+      check_off = 1'b1;
+      locked <= 1'b0;
+      repeat (20) @(posedge clk);
+      begin
+        win_tables_t tables;
+        tables[0] = random_table(32768);
+        tables[1] = random_table(32768);
+        load_tables(tables);
+        relock_load = loads.size() - 2;
+      end
+      set_time(LOCK_TIME - 20);
+      clear_model();
+      check_off = 1'b0;
+      for (int s = 0; s < N_STREAM; s++)
+      void'(add_run(s, 16 * (40 + 271 * s), 2, 1'b0, 40, 1'b1, 300, 3000));
+      run_end = 0;
+      for (int k = 0; k < n_sym; k++) if (sym_end(k) > run_end) run_end = sym_end(k);
+      while (out_time < LOCK_TIME - 1) @(posedge clk);
+      lock   <= 1'b1;
+      locked <= 1'b1;
+      @(posedge clk);
+      lock <= 1'b0;
+      run_handover();
     end else begin
       case (test_name)
         "basic": scenario_basic();
         "cpmix": scenario_cpmix();
-        "zero":  scenario_zero();
-        "late":  scenario_late();
+        "zero": scenario_zero();
+        "late": scenario_late();
         "flush": scenario_flush();
         "queue": scenario_queue();
         "frame": scenario_frame();
+        "switch": begin
+          int win;
+          if (!$value$plusargs("win=%d", win)) win = 64;
+          scenario_switch(win);
+        end
+        "unlocked": scenario_unlocked();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
 
       run_end = 0;
       for (int k = 0; k < n_sym; k++) if (sym_end(k) > run_end) run_end = sym_end(k);
 
-      bring_up();
-      start_tables();
+      if (test_name == "unlocked") begin
+        repeat (4) @(posedge clk);
+        rst_n <= 1'b1;
+        unlocked_tables();
+        bring_up();
+      end else begin
+        bring_up();
+        if (test_name == "switch") switch_tables();
+        else start_tables();
+      end
       fork
         run_handover();
         if (test_name == "flush") do_flush(FLUSH_AT, FLUSH_LEN);
@@ -991,10 +1224,25 @@ module tb_cpw;
     if (test_name == "queue" && queue_full_seen == 0) fail("queue test never filled the queue");
     if (test_name == "frame" && out_time < FRAME_CYC)
       fail("frame test ended before the frame boundary");
+    if (test_name == "switch") begin
+      int win;
+      if (!$value$plusargs("win=%d", win)) win = 64;
+      // Streams 0, 1, 2, 4 and 7 overlap across the boundary
+      if (switch_samples < 5 * win)
+        fail($sformatf(
+             "%0d overlap samples across the table change, expected %0d", switch_samples, 5 * win));
+      if (kept_samples < 1000)
+        fail($sformatf("%0d samples kept the old table after the boundary", kept_samples));
+    end
+    // Streams 0 and 1 start before the load made while locked, with W of 40 and 43
+    if (test_name == "relock" && load_in_force(0, 0) != relock_load)
+      fail("frame 0 after the relock does not use the table loaded while unlocked");
+    if (test_name == "unlocked" && switch_samples < 40 + 43)
+      fail($sformatf("%0d overlap samples across the locked load", switch_samples));
     $display(
-        "tb_cpw %s: %0d symbols, %0d beats (%0d gated, %0d non-zero), %0d normal and %0d bulk frees, %0d late",
+        "tb_cpw %s: %0d symbols, %0d beats (%0d gated, %0d non-zero), %0d normal and %0d bulk frees, %0d late, %0d table loads, %0d overlap samples across a table change, %0d samples on a kept table",
         test_name, n_sym, beats_checked, gated_checked, nonzero_checked, normal_frees, bulk_frees,
-        late_events);
+        late_events, loads.size(), switch_samples, kept_samples);
     if (errors == 0) $display("RESULT: PASS");
     else $fatal(1, "RESULT: FAIL (%0d errors)", errors);
     $finish;
@@ -1003,7 +1251,7 @@ module tb_cpw;
   initial begin
     longint limit;
     limit = WATCHDOG;
-    if ($test$plusargs("test=frame")) limit += FRAME_CYC;
+    if ($test$plusargs("test=frame") || $test$plusargs("test=switch")) limit += FRAME_CYC;
     repeat (limit) @(posedge clk);
     $fatal(1, "tb_cpw: watchdog expired at output time %0d, %0d pages free, busy %b", out_time,
            free_list.size(), busy);
