@@ -9,6 +9,7 @@ module tba_cfr
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t      i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  tbl_wr_t   i_tbl_wr,
     input  ant_beat_t i_beat,
     output ant_beat_t o_beat,
     output evt_t      o_evt
@@ -16,34 +17,41 @@ module tba_cfr
 
   localparam int unsigned N_STAGE = 2;
   localparam int unsigned PEND_W = 4;
+  localparam int unsigned PULSE_BANKS = 2;
 
-  // PULSE TABLE
-  // Both stages share one copy, taken when antenna 0 brings a frame marker
-  // into the first stage.
-  logic                        pulse_seen_r;
-  logic [PULSE_TAPS-1:0][31:0] pulse_r;
-  logic [           6:0]       pulse_len_r;
-  logic [PULSE_TAPS-1:0][31:0] pulse;
-  logic [           6:0]       pulse_len;
-  logic                        pulse_marker;
+  // PULSE BANKS
+  // A table load fills the bank that is not the latest and hands it over
+  // with its last tap. The stages pick their bank at their own markers.
+  logic [PULSE_BANKS-1:0][PULSE_TAPS-1:0][31:0] pulse_r;
+  logic [PULSE_BANKS-1:0][     TAP_W-1:0]       last_tap_r;  // pulse length - 1
+  logic [PULSE_BANKS-1:0]                       loaded_r;
+  logic                                         latest_r;
+  logic                                         fill;
+  logic                                         pulse_wr;
+  logic [      TAP_W-1:0]                       last_tap_in;
 
-  assign pulse_marker = i_beat.valid && i_beat.sof && i_beat.ant == 2'd0;
-  assign pulse = pulse_seen_r ? pulse_r : i_cfg.pulse;
-  assign pulse_len = pulse_seen_r ? pulse_len_r : i_cfg.cfr_pulse_len;
+  assign fill = !latest_r;
+  assign pulse_wr = i_tbl_wr.valid && i_tbl_wr.id == TBL_PULSE;
+
+  // A length of 0 acts as 1 and one above the table as the whole table
+  assign last_tap_in = (i_cfg.cfr_pulse_len == '0) ? '0
+                     : (i_cfg.cfr_pulse_len > 7'(PULSE_TAPS)) ? TAP_W'(PULSE_TAPS - 1)
+                     : TAP_W'(i_cfg.cfr_pulse_len - 7'd1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pulse_seen_r <= 1'b0;
-    end else if (pulse_marker) begin
-      pulse_seen_r <= 1'b1;
+      last_tap_r <= '0;
+      loaded_r   <= '0;
+      latest_r   <= 1'b0;
+    end else if (pulse_wr && i_tbl_wr.last) begin
+      last_tap_r[fill] <= last_tap_in;
+      loaded_r[fill]   <= 1'b1;
+      latest_r         <= fill;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pulse_marker) begin
-      pulse_r     <= i_cfg.pulse;
-      pulse_len_r <= i_cfg.cfr_pulse_len;
-    end
+    if (pulse_wr) pulse_r[fill][i_tbl_wr.tap] <= i_tbl_wr.data;
   end
 
   // STAGES
@@ -54,18 +62,22 @@ module tba_cfr
   assign beat[0] = i_beat;
 
   for (genvar s = 0; s < N_STAGE; s++) begin : g_stage
-    tba_cfr_stage u_stage (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_lock     (i_lock),
-        .i_thresh   (i_cfg.cfr_thresh[s]),
-        .i_bypass   (i_cfg.cfr_bypass[s]),
-        .i_pulse    (pulse),
-        .i_pulse_len(pulse_len),
-        .i_beat     (beat[s]),
-        .o_beat     (beat[s+1]),
-        .o_skip     (skip[s]),
-        .o_sat      (sat[s])
+    tba_cfr_stage #(
+        .BANKS(PULSE_BANKS)
+    ) u_stage (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_lock        (i_lock),
+        .i_thresh      (i_cfg.cfr_thresh[s]),
+        .i_bypass      (i_cfg.cfr_bypass[s]),
+        .i_pulse       (pulse_r),
+        .i_pulse_last  (last_tap_r),
+        .i_pulse_loaded(loaded_r),
+        .i_latest      (latest_r),
+        .i_beat        (beat[s]),
+        .o_beat        (beat[s+1]),
+        .o_skip        (skip[s]),
+        .o_sat         (sat[s])
     );
   end
 
@@ -115,6 +127,19 @@ module tba_cfr
   a_skip_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&skip_pend_r))
   else $error("tba_cfr: skip event backlog full");
+
+  // Loads are whole tables, so every pulse load ends on tap 63
+  a_pulse_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pulse_wr |-> (i_tbl_wr.last == (i_tbl_wr.tap == TAP_W'(PULSE_TAPS - 1))))
+  else $error("tba_cfr: pulse load ends at tap %0d", i_tbl_wr.tap);
+
+  for (genvar s = 0; s < N_STAGE; s++) begin : g_fill_check
+    a_fill_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pulse_wr |-> !g_stage[s].u_stage.bank_busy[fill])
+    else $error("tba_cfr: pulse load writes bank %0d while stage %0d uses it", fill, s);
+  end
 `endif
 
 endmodule

@@ -1,23 +1,28 @@
 // One peak-cancellation stage: peak search, CORDIC excess, four pulse generators per antenna.
 module tba_cfr_stage
   import tba_pkg::*;
-(
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_lock,
-    input  logic      [          15:0]       i_thresh,     // frame bank, amplitude in s2.13 units
-    input  logic                             i_bypass,     // frame bank
-    input  logic      [PULSE_TAPS-1:0][31:0] i_pulse,      // current pulse, s1.14
-    input  logic      [           6:0]       i_pulse_len,
-    input  ant_beat_t                        i_beat,
-    output ant_beat_t                        o_beat,
-    output logic                             o_skip,
-    output logic                             o_sat
+#(
+    parameter int unsigned BANKS = 2
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_lock,
+    input  logic      [     15:0]                       i_thresh,        // frame bank, s2.13 units
+    input  logic                                        i_bypass,        // frame bank
+    input  logic      [BANKS-1:0][PULSE_TAPS-1:0][31:0] i_pulse,         // pulse banks, s1.14
+    input  logic      [BANKS-1:0][     TAP_W-1:0]       i_pulse_last,    // length - 1 per bank
+    input  logic      [BANKS-1:0]                       i_pulse_loaded,
+    input  logic                                        i_latest,        // latest complete bank
+    input  ant_beat_t                                   i_beat,
+    output ant_beat_t                                   o_beat,
+    output logic                                        o_skip,
+    output logic                                        o_sat
 );
 
   localparam int unsigned N_GEN = 4;
   localparam int unsigned GEN_W = 2;
-  localparam int unsigned TAP_W = 6;
+  localparam int unsigned THRESH_W = 16;
+  localparam int unsigned SLOTS = 2;  // settings of the current and the previous frame
   localparam int unsigned K_W = 8;  // signed tap counter
   localparam int unsigned MAG_W = 32;
   localparam int unsigned CANCEL_W = 20;
@@ -39,13 +44,54 @@ module tba_cfr_stage
     logic [1:0] ant;
     logic       sof;
     logic       bypass;
+    logic       slot;
   } tag_t;
+
+  // FRAME SETTINGS PER ANTENNA
+  // A marker at the stage input writes threshold and pulse bank into the
+  // antenna's other slot, and its samples carry the slot index down the
+  // pipeline. The old slot stays intact for samples still in flight, since
+  // the same antenna brings its next marker only a frame later. Until the
+  // first marker after a lock every sample rewrites the current slot, so
+  // the stage follows the latest settings.
+  logic [N_ANT-1:0]                          seen_r;
+  logic [N_ANT-1:0]                          slot_r;
+  logic [N_ANT-1:0]                          bypass_r;
+  logic [N_ANT-1:0][SLOTS-1:0][THRESH_W-1:0] thresh_r;
+  logic [N_ANT-1:0][SLOTS-1:0]               bank_r;
+  logic                                      take_new;
+  logic                                      slot_in;
+  logic                                      bypass_in;
+
+  assign take_new  = i_beat.sof || !seen_r[i_beat.ant];
+  assign slot_in   = slot_r[i_beat.ant] ^ i_beat.sof;
+  assign bypass_in = take_new ? i_bypass : bypass_r[i_beat.ant];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_r   <= '0;
+      slot_r   <= '0;
+      bypass_r <= '0;
+      bank_r   <= '0;
+    end else if (i_lock) begin
+      seen_r <= '0;
+    end else if (i_beat.valid && take_new) begin
+      seen_r[i_beat.ant]          <= seen_r[i_beat.ant] || i_beat.sof;
+      slot_r[i_beat.ant]          <= slot_in;
+      bypass_r[i_beat.ant]        <= i_bypass;
+      bank_r[i_beat.ant][slot_in] <= i_latest;
+    end
+  end
+
+  // Threshold slots are always written by a sample before it reads them
+  always_ff @(posedge i_clk) begin
+    if (i_beat.valid && !i_lock && take_new) thresh_r[i_beat.ant][slot_in] <= i_thresh;
+  end
 
   // INPUT TAGS
   // Tags run beside the input up to the allocation stage; the generator stage
   // takes its tag from the delayed sample stream.
   tag_t tag_r[1:ALLOC_STAGE];
-  logic bypass_in;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -55,7 +101,8 @@ module tba_cfr_stage
           valid: i_beat.valid && !i_lock,
           ant: i_beat.ant,
           sof: i_beat.sof,
-          bypass: bypass_in
+          bypass: bypass_in,
+          slot: slot_in
       };
       for (int s = 2; s <= ALLOC_STAGE; s++) begin
         tag_r[s] <= tag_r[s-1];
@@ -64,17 +111,18 @@ module tba_cfr_stage
     end
   end
 
-  // THRESHOLD PRODUCTS FROM THE FRAME BANK
-  logic [MAG_W-1:0] thresh_sq_a_r;
-  logic [MAG_W-1:0] thresh_sq_r;
-  logic [     21:0] ka_a_r;
-  logic [     21:0] ka_live_r;
+  // THRESHOLD PRODUCTS
+  // A^2 meets the sample's |x|^2 and K A meets it at the CORDIC excess step
+  logic [THRESH_W-1:0] sq_thresh_r;
+  logic [THRESH_W-1:0] ka_thresh_r;
+  logic [   MAG_W-1:0] thresh_sq_r;
+  logic [        21:0] ka_r;
 
   always_ff @(posedge i_clk) begin
-    thresh_sq_a_r <= MAG_W'(i_thresh) * MAG_W'(i_thresh);
-    thresh_sq_r   <= thresh_sq_a_r;
-    ka_a_r        <= 22'((32'(i_thresh) * 32'(K_Q12)) >> 10);
-    ka_live_r     <= ka_a_r;
+    sq_thresh_r <= thresh_r[tag_r[MAG_STAGE-2].ant][tag_r[MAG_STAGE-2].slot];
+    ka_thresh_r <= thresh_r[tag_r[KA_STAGE-2].ant][tag_r[KA_STAGE-2].slot];
+    thresh_sq_r <= MAG_W'(sq_thresh_r) * MAG_W'(sq_thresh_r);
+    ka_r        <= 22'((32'(ka_thresh_r) * 32'(K_Q12)) >> 10);
   end
 
   // MAGNITUDE
@@ -97,10 +145,6 @@ module tba_cfr_stage
   // and |x(n)|^2 > |x(n+1)|^2; the decision is made when n + 1 arrives.
   logic mag_valid;
   logic [1:0] mag_ant;
-  logic mag_sof;
-  logic [N_ANT-1:0] sq_seen_r;
-  logic [N_ANT-1:0][MAG_W-1:0] sq_thresh_r;
-  logic [MAG_W-1:0] sq_thresh;
   logic [N_ANT-1:0][MAG_W-1:0] last_r;  // |x(n)|^2
   logic [N_ANT-1:0][MAG_W-1:0] before_r;  // |x(n-1)|^2
   logic [N_ANT-1:0] above_r;  // |x(n)|^2 > A^2 with the threshold of n
@@ -110,16 +154,12 @@ module tba_cfr_stage
 
   assign mag_valid = tag_r[MAG_STAGE].valid;
   assign mag_ant = tag_r[MAG_STAGE].ant;
-  assign mag_sof = tag_r[MAG_STAGE].sof;
-  assign sq_thresh = (mag_sof || !sq_seen_r[mag_ant]) ? thresh_sq_r : sq_thresh_r[mag_ant];
   assign peak_now = mag_valid && last_valid_r[mag_ant] && above_r[mag_ant]
                     && last_r[mag_ant] >= before_r[mag_ant]
                     && last_r[mag_ant] > mag3_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sq_seen_r    <= '0;
-      sq_thresh_r  <= '0;
       last_r       <= '0;
       before_r     <= '0;
       above_r      <= '0;
@@ -130,13 +170,9 @@ module tba_cfr_stage
       above_r      <= '0;
       last_valid_r <= '0;
     end else if (mag_valid) begin
-      if (mag_sof) begin
-        sq_seen_r[mag_ant]   <= 1'b1;
-        sq_thresh_r[mag_ant] <= thresh_sq_r;
-      end
       last_r[mag_ant]       <= mag3_r;
       before_r[mag_ant]     <= last_r[mag_ant];
-      above_r[mag_ant]      <= mag3_r > sq_thresh;
+      above_r[mag_ant]      <= mag3_r > thresh_sq_r;
       last_valid_r[mag_ant] <= 1'b1;
     end
   end
@@ -155,36 +191,15 @@ module tba_cfr_stage
   end
 
   // EXCESS AND PHASE
-  logic                             ka_valid;
-  logic        [         1:0]       ka_ant;
-  logic                             ka_sof;
-  logic        [   N_ANT-1:0]       ka_seen_r;
-  logic        [   N_ANT-1:0][21:0] ka_r;
-  logic        [        21:0]       ka_sel;
-  logic signed [CANCEL_W-1:0]       cancel_i;
-  logic signed [CANCEL_W-1:0]       cancel_q;
-  logic signed [CANCEL_W-1:0]       cancel_i_r[CORDIC_LAT+1:ALLOC_STAGE];
-  logic signed [CANCEL_W-1:0]       cancel_q_r[CORDIC_LAT+1:ALLOC_STAGE];
-
-  assign ka_valid = tag_r[KA_STAGE].valid;
-  assign ka_ant   = tag_r[KA_STAGE].ant;
-  assign ka_sof   = tag_r[KA_STAGE].sof;
-  assign ka_sel   = (ka_sof || !ka_seen_r[ka_ant]) ? ka_live_r : ka_r[ka_ant];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ka_seen_r <= '0;
-      ka_r      <= '0;
-    end else if (ka_valid && ka_sof) begin
-      ka_seen_r[ka_ant] <= 1'b1;
-      ka_r[ka_ant]      <= ka_live_r;
-    end
-  end
+  logic signed [CANCEL_W-1:0] cancel_i;
+  logic signed [CANCEL_W-1:0] cancel_q;
+  logic signed [CANCEL_W-1:0] cancel_i_r[CORDIC_LAT+1:ALLOC_STAGE];
+  logic signed [CANCEL_W-1:0] cancel_q_r[CORDIC_LAT+1:ALLOC_STAGE];
 
   tba_cfr_cordic u_cordic (
       .i_clk     (i_clk),
       .i_x       (i_beat.iq),
-      .i_ka      (ka_sel),
+      .i_ka      (ka_r),
       .o_cancel_i(cancel_i),
       .o_cancel_q(cancel_q)
   );
@@ -204,28 +219,19 @@ module tba_cfr_stage
   localparam int unsigned FLAG_W = 6;
   localparam int unsigned FLAG_DEPTH = GEN_STAGE - 1;
   localparam int unsigned DATA_DEPTH = ADD_STAGE - 1;
-  logic [ N_ANT-1:0] byp_seen_r;
-  logic [ N_ANT-1:0] byp_r;
   logic [FLAG_W-1:0] flags_in;
   logic [FLAG_W-1:0] flags_gen;
   logic [      31:0] data_add;
   logic [       8:0] prime_r;
   logic              primed;
 
-  assign bypass_in = (i_beat.sof || !byp_seen_r[i_beat.ant]) ? i_bypass : byp_r[i_beat.ant];
-  assign flags_in  = {bypass_in, i_beat.valid && !i_lock, i_beat.ant, i_beat.gate, i_beat.sof};
+  assign flags_in = {bypass_in, i_beat.valid && !i_lock, i_beat.ant, i_beat.gate, i_beat.sof};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      byp_seen_r <= '0;
-      byp_r      <= '0;
-      prime_r    <= '0;
-    end else begin
-      if (i_beat.valid && i_beat.sof) begin
-        byp_seen_r[i_beat.ant] <= 1'b1;
-        byp_r[i_beat.ant]      <= i_bypass;
-      end
-      if (!primed) prime_r <= prime_r + 1'b1;
+      prime_r <= '0;
+    end else if (!primed) begin
+      prime_r <= prime_r + 1'b1;
     end
   end
 
@@ -256,6 +262,7 @@ module tba_cfr_stage
 
   // PULSE GENERATORS
   typedef struct packed {
+    logic                       bank;
     logic signed [K_W-1:0]      k;
     logic signed [CANCEL_W-1:0] cancel_i;
     logic signed [CANCEL_W-1:0] cancel_q;
@@ -264,6 +271,7 @@ module tba_cfr_stage
   logic                               alloc_valid;
   logic        [      1:0]            alloc_ant;
   logic                               alloc_bypass;
+  logic                               alloc_bank;
   logic                               gen_valid;
   logic        [      1:0]            gen_ant;
   logic        [N_ANT-1:0][N_GEN-1:0] gen_active_r;
@@ -272,10 +280,10 @@ module tba_cfr_stage
   logic        [GEN_W-1:0]            pick;
   logic                               take;
   logic                               skip;
-  logic        [      6:0]            len;
   logic signed [  K_W-1:0]            k_start;
-  logic signed [  K_W-1:0]            k_last;
+  logic signed [  K_W-1:0]            k_last       [BANKS];
   logic                               tap_on       [N_GEN];
+  logic                               gen_bank     [N_GEN];
   logic                               step_valid;
   logic        [      1:0]            step_ant;
   logic        [TAP_W-1:0]            tap_index    [N_GEN];
@@ -283,6 +291,7 @@ module tba_cfr_stage
   assign alloc_valid = tag_r[ALLOC_STAGE].valid;
   assign alloc_ant = tag_r[ALLOC_STAGE].ant;
   assign alloc_bypass = tag_r[ALLOC_STAGE].bypass;
+  assign alloc_bank = bank_r[alloc_ant][tag_r[ALLOC_STAGE].slot];
   assign gen_valid = flags_gen[4] && primed;
   assign gen_ant = flags_gen[3:2];
 
@@ -290,12 +299,14 @@ module tba_cfr_stage
   // when a stream starts (only allocations arrive) or drains (only samples)
   assign step_valid = gen_valid || alloc_valid;
   assign step_ant = gen_valid ? gen_ant : alloc_ant;
-  assign len = (i_pulse_len == '0) ? 7'd1 : (i_pulse_len > 7'(PULSE_TAPS)) ? 7'(PULSE_TAPS)
-                                                                         : i_pulse_len;
   // Tap 0 belongs to sample n - (len - 1) / 2; the state written now is used
   // at the next generator slot of the antenna, sample n - LEAD + 1
-  assign k_start = $signed(K_W'((len - 7'd1) >> 1)) - $signed(K_W'(LEAD - 1));
-  assign k_last = $signed(K_W'(len - 7'd1));
+  assign k_start = $signed(K_W'(i_pulse_last[alloc_bank] >> 1)) - $signed(K_W'(LEAD - 1));
+
+  // A generator keeps the bank of its peak, so the length comes with it
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) k_last[b] = $signed(K_W'(i_pulse_last[b]));
+  end
 
   always_comb begin
     for (int g = 0; g < N_GEN; g++) free[g] = !gen_active_r[alloc_ant][g];
@@ -306,8 +317,9 @@ module tba_cfr_stage
     take = alloc_valid && peak_r[ALLOC_STAGE] && !alloc_bypass && (|free);
     skip = alloc_valid && peak_r[ALLOC_STAGE] && !alloc_bypass && !(|free);
     for (int g = 0; g < N_GEN; g++) begin
+      gen_bank[g] = gen_r[gen_ant][g].bank;
       tap_on[g] = gen_valid && gen_active_r[gen_ant][g] && gen_r[gen_ant][g].k >= 0
-                  && gen_r[gen_ant][g].k <= k_last;
+                  && gen_r[gen_ant][g].k <= k_last[gen_bank[g]];
       tap_index[g] = tap_on[g] ? TAP_W'(gen_r[gen_ant][g].k) : '0;
     end
   end
@@ -320,7 +332,8 @@ module tba_cfr_stage
     end else begin
       if (step_valid) begin
         for (int g = 0; g < N_GEN; g++) begin
-          if (gen_active_r[step_ant][g] && gen_r[step_ant][g].k >= k_last) begin
+          if (gen_active_r[step_ant][g]
+              && gen_r[step_ant][g].k >= k_last[gen_r[step_ant][g].bank]) begin
             gen_active_r[step_ant][g] <= 1'b0;
           end
         end
@@ -338,6 +351,7 @@ module tba_cfr_stage
       end
     end
     if (take) begin
+      gen_r[alloc_ant][pick].bank     <= alloc_bank;
       gen_r[alloc_ant][pick].k        <= k_start;
       gen_r[alloc_ant][pick].cancel_i <= cancel_i_r[ALLOC_STAGE];
       gen_r[alloc_ant][pick].cancel_q <= cancel_q_r[ALLOC_STAGE];
@@ -345,9 +359,12 @@ module tba_cfr_stage
   end
 
   // TAP LOOKUP
-  // The 64-way tap choice is split in two eight-way halves over two stages
+  // The tap choice is split over two stages: bank and upper index, then the
+  // lower index. A tap of an idle generator or of a bank never loaded reads
+  // as zero, so no stale table word reaches the products.
   logic        [   N_GEN-1:0][7:0][31:0] group1_r;
   logic        [   N_GEN-1:0][2:0]       low1_r;
+  logic        [   N_GEN-1:0]            on1_r;
   logic signed [CANCEL_W-1:0]            can_i1_r [N_GEN];
   logic signed [CANCEL_W-1:0]            can_q1_r [N_GEN];
   cplx16_t                               tap2_r   [N_GEN];
@@ -357,11 +374,14 @@ module tba_cfr_stage
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < N_GEN; g++) begin
       low1_r[g]   <= tap_index[g][2:0];
+      on1_r[g]    <= tap_on[g] && i_pulse_loaded[gen_bank[g]];
       // idle generators hold stale values, so their coefficient is forced to zero
       can_i1_r[g] <= tap_on[g] ? gen_r[gen_ant][g].cancel_i : '0;
       can_q1_r[g] <= tap_on[g] ? gen_r[gen_ant][g].cancel_q : '0;
-      for (int j = 0; j < 8; j++) group1_r[g][j] <= i_pulse[{tap_index[g][5:3], 3'(j)}];
-      tap2_r[g]   <= group1_r[g][low1_r[g]];
+      for (int j = 0; j < 8; j++) begin
+        group1_r[g][j] <= i_pulse[gen_bank[g]][{tap_index[g][5:3], 3'(j)}];
+      end
+      tap2_r[g]   <= on1_r[g] ? group1_r[g][low1_r[g]] : '0;
       can_i2_r[g] <= can_i1_r[g];
       can_q2_r[g] <= can_q1_r[g];
     end
@@ -494,6 +514,20 @@ module tba_cfr_stage
   a_gen_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !gen_active_r[alloc_ant][pick])
   else $error("tba_cfr_stage: busy generator allocated");
+
+  // Banks in force at an antenna or held by a running pulse, checked
+  // against the bank that a table load writes
+  logic [BANKS-1:0] bank_busy;
+
+  always_comb begin
+    bank_busy = '0;
+    for (int a = 0; a < N_ANT; a++) begin
+      if (seen_r[a]) bank_busy[bank_r[a][slot_r[a]]] = 1'b1;
+      for (int g = 0; g < N_GEN; g++) begin
+        if (gen_active_r[a][g]) bank_busy[gen_r[a][g].bank] = 1'b1;
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -1,5 +1,5 @@
 `timescale 1ns / 1ps
-// Unit testbench of tba_cfr: exact bypass, directed peaks against a model, PAPR and EVM on OFDM.
+// Unit testbench of tba_cfr: exact bypass, directed peaks and frame switches against a model, PAPR and EVM.
 module tb_cfr;
   import tba_pkg::*;
 
@@ -14,11 +14,13 @@ module tb_cfr;
   localparam real PAPR_TARGET = 8.5;
   localparam real EVM_TARGET = 0.05;
   localparam int N_GEN_MODEL = 4;
+  localparam int N_SET = 2;  // settings before and after a change
 
   logic      clk = 1'b0;
   logic      rst_n = 1'b0;
   logic      lock = 1'b0;
   cfg_t      cfg;
+  tbl_wr_t   tbl_wr;
   ant_beat_t beat;
   ant_beat_t out_beat;
   evt_t      evt;
@@ -29,32 +31,41 @@ module tb_cfr;
       .i_clk  (clk),
       .i_rst_n(rst_n),
       .i_lock (lock),
-      .i_cfg  (cfg),
-      .i_beat (beat),
-      .o_beat (out_beat),
-      .o_evt  (evt)
+      .i_cfg   (cfg),
+      .i_tbl_wr(tbl_wr),
+      .i_beat  (beat),
+      .o_beat  (out_beat),
+      .o_evt   (evt)
   );
 
   string test_name;
-  int    errors = 0;
-  int    cycles = 0;
-  int    n_samples;  // per antenna
-  int    pulse_len;
-  int    thresh;
-  int    skip_seen = 0;
-  int    sat_seen = 0;
+  int errors = 0;
+  int cycles = 0;
+  int n_samples;  // per antenna
+  int pulse_len;
+  int thresh;
+  int skip_seen = 0;
+  int sat_seen = 0;
 
   // Stimulus and capture, per antenna and sample
-  int    x_i[N_ANT][$];
-  int    x_q[N_ANT][$];
-  bit    x_gate[N_ANT][$];
-  bit    x_sof[N_ANT][$];
-  int    y_i[N_ANT][$];
-  int    y_q[N_ANT][$];
-  bit    y_gate[N_ANT][$];
-  bit    y_sof[N_ANT][$];
-  real   pulse_re[PULSE_TAPS];
-  real   pulse_im[PULSE_TAPS];
+  int x_i[N_ANT][$];
+  int x_q[N_ANT][$];
+  bit x_gate[N_ANT][$];
+  bit x_sof[N_ANT][$];
+  int y_i[N_ANT][$];
+  int y_q[N_ANT][$];
+  bit y_gate[N_ANT][$];
+  bit y_sof[N_ANT][$];
+  real pulse_re[PULSE_TAPS];
+  real pulse_im[PULSE_TAPS];
+
+  // Settings in force before (0) and after (1) a change, as the model sees them
+  real set_re[N_SET][PULSE_TAPS];
+  real set_im[N_SET][PULSE_TAPS];
+  logic [31:0] set_word[N_SET][PULSE_TAPS];
+  int set_len[N_SET];
+  int set_thresh[N_SET];
+  int mark_off[N_ANT] = '{0, 0, 0, 0};  // marker offset per antenna, in samples
 
   always @(posedge clk) begin
     cycles++;
@@ -173,8 +184,9 @@ module tb_cfr;
     end
   endtask
 
-  task automatic load_pulse();
-    if ($test$plusargs("wild_pulse")) begin
+  // Quantizes the pulse arrays into one set of settings
+  task automatic keep_pulse(int set, int len, bit wild, bit turn);
+    if (wild) begin
       // large side taps push neighbours of a peak past full scale
       for (int k = 0; k < PULSE_TAPS; k++) begin
         pulse_re[k] = real'(int'($urandom_range(60000)) - 30000) / 16384.0;
@@ -183,37 +195,78 @@ module tb_cfr;
     end
     for (int k = 0; k < PULSE_TAPS; k++) begin
       cplx16_t p;
-      p.i = 16'($rtoi(pulse_re[k] * 16384.0 + (pulse_re[k] >= 0 ? 0.5 : -0.5)));
-      p.q = 16'($rtoi(pulse_im[k] * 16384.0 + (pulse_im[k] >= 0 ? 0.5 : -0.5)));
-      cfg.pulse[k] = p;
-      pulse_re[k] = real'(p.i) / 16384.0;
-      pulse_im[k] = real'(p.q) / 16384.0;
+      real     re;
+      real     im;
+      // a quarter turn makes every tap of the second table differ from the first
+      re = turn ? -pulse_im[k] : pulse_re[k];
+      im = turn ? pulse_re[k] : pulse_im[k];
+      p.i = 16'($rtoi(re * 16384.0 + (re >= 0 ? 0.5 : -0.5)));
+      p.q = 16'($rtoi(im * 16384.0 + (im >= 0 ? 0.5 : -0.5)));
+      set_word[set][k] = p;
+      set_re[set][k] = real'(p.i) / 16384.0;
+      set_im[set][k] = real'(p.q) / 16384.0;
     end
-    cfg.cfr_pulse_len = 7'(pulse_len);
+    set_len[set] = len;
+  endtask
+
+  // TABLE LOAD
+  // The register file sends both window tables and then the pulse table,
+  // one tap per cycle; the unit must take only the pulse words.
+  task automatic send_tables(int set);
+    for (int id = 0; id < 3; id++) begin
+      for (int k = 0; k < PULSE_TAPS; k++) begin
+        @(negedge clk);
+        tbl_wr.valid = 1'b1;
+        tbl_wr.id    = tbl_id_e'(id);
+        tbl_wr.tap   = TAP_W'(k);
+        tbl_wr.last  = k == PULSE_TAPS - 1;
+        tbl_wr.data  = (id == int'(TBL_PULSE)) ? set_word[set][k] : $urandom();
+      end
+    end
+    @(negedge clk);
+    tbl_wr = '0;
+  endtask
+
+  // Frame bank commit followed by the table load
+  task automatic commit(int set);
+    cfg.cfr_thresh    = {16'(set_thresh[set]), 16'(set_thresh[set])};
+    cfg.cfr_pulse_len = 7'(set_len[set]);
+    repeat (3) @(negedge clk);
+    send_tables(set);
   endtask
 
   // STIMULUS
+  // A change is "thresh", "bypass" or "switch" (threshold, length and pulse)
+  // at every antenna's second marker, or "reload": new settings loaded while
+  // the stream is stopped for a relock.
   int    relock_at = -1;
-  string change;  // frame bank change at the second marker: "thresh" or "bypass"
+  string change;
   int    change_at = 1500;
   int    thresh2;
 
-  function automatic int thresh_of(int n);
-    return (change == "thresh" && n >= change_at) ? thresh2 : thresh;
+  function automatic int set_at(int a, int n);
+    if ((change == "thresh" || change == "switch") && n >= change_at + mark_off[a]) return 1;
+    if (change == "reload" && relock_at > 0 && n >= relock_at) return 1;
+    return 0;
   endfunction
 
-  function automatic bit active_at(int n);
-    return !(change == "bypass" && n >= change_at);
+  function automatic bit active_at(int a, int n);
+    return !(change == "bypass" && n >= change_at + mark_off[a]);
   endfunction
 
   task automatic drive();
     for (int n = 0; n < n_samples; n++) begin
-      if (n == change_at - 100 && change == "thresh") cfg.cfr_thresh = {16'(thresh2), 16'(thresh2)};
+      if (n == change_at - 100 && (change == "thresh" || change == "switch")) begin
+        fork
+          commit(1);
+        join_none
+      end
       if (n == change_at - 100 && change == "bypass") cfg.cfr_bypass = 2'b11;
       if (n == relock_at) begin
         @(negedge clk);
         beat = '0;
         repeat (CFR_LAT + 8) @(negedge clk);
+        if (change == "reload") commit(1);
         lock = 1'b1;
         @(negedge clk);
         lock = 1'b0;
@@ -362,12 +415,12 @@ module tb_cfr;
 
   task automatic check_directed(int stage);
     int  busy_until[N_GEN_MODEL];
-    int  h;
     int  skips;
     int  taken;
+    int  taken_new;
     real worst;
-    h = (pulse_len - 1) / 2;
     skips = 0;
+    taken_new = 0;
     taken = 0;
     worst = 0.0;
     for (int a = 0; a < N_ANT; a++) begin
@@ -389,15 +442,22 @@ module tb_cfr;
         real    ex;
         longint p_prev;
         int     level;
+        int     set;
+        int     len;
+        int     h;
         // a relock clears the history and every generator
         if (n == relock_at) begin
           for (int g = 0; g < N_GEN_MODEL; g++) busy_until[g] = -1000000;
         end
         if (n + 1 == relock_at) continue;
         p_prev = (n == 0 || n == relock_at) ? 0 : p[n-1];
-        level = thresh_of(n);
+        // the whole pulse of a peak follows the settings in force at the peak
+        set = set_at(a, n);
+        level = set_thresh[set];
+        len = set_len[set];
+        h = (len - 1) / 2;
         peak   = p[n] > longint'(level) * longint'(level) && p[n] >= p_prev && p[n] > p[n+1]
-                 && active_at(n);
+                 && active_at(a, n);
         if (!peak) continue;
         g_pick = -1;
         for (int g = N_GEN_MODEL - 1; g >= 0; g--) if (n >= busy_until[g]) g_pick = g;
@@ -406,22 +466,23 @@ module tb_cfr;
           continue;
         end
         taken++;
-        busy_until[g_pick] = n + pulse_len - h + FREE_AFTER;
+        if (set == 1) taken_new++;
+        busy_until[g_pick] = n + len - h + FREE_AFTER;
         mag = $sqrt(real'(p[n]));
-        ex = mag - real'(thresh_of(n));
-        for (int k = 0; k < pulse_len; k++) begin
+        ex = mag - real'(level);
+        for (int k = 0; k < len; k++) begin
           int  m;
           real cr;
           real ci;
           m = n - h + k;
           if (m < 0 || m >= n_samples) continue;
           if (relock_at > 0 && (n < relock_at) != (m < relock_at)) continue;
-          if (!active_at(m)) continue;
+          if (!active_at(a, m)) continue;
           cr = ex * real'(x_i[a][n]) / mag;
           ci = ex * real'(x_q[a][n]) / mag;
-          corr_re[m] += cr * pulse_re[k] - ci * pulse_im[k];
-          corr_im[m] += cr * pulse_im[k] + ci * pulse_re[k];
-          corr_abs[m] += (ex * 2.0e-3 + 1.5) * $sqrt(pulse_re[k] ** 2 + pulse_im[k] ** 2);
+          corr_re[m] += cr * set_re[set][k] - ci * set_im[set][k];
+          corr_im[m] += cr * set_im[set][k] + ci * set_re[set][k];
+          corr_abs[m] += (ex * 2.0e-3 + 1.5) * $sqrt(set_re[set][k] ** 2 + set_im[set][k] ** 2);
         end
       end
       for (int n = 0; n < n_samples; n++) begin
@@ -465,6 +526,14 @@ module tb_cfr;
     $display(
         "tb_cfr: directed stage %0d pulse %0d: %0d peaks taken, %0d skipped (model), %0d skip events, worst error %.2f LSB",
         stage, pulse_len, taken, skips, skip_seen, worst);
+    if (set_len[1] != set_len[0] || set_thresh[1] != set_thresh[0]) begin
+      $display("tb_cfr: %0d peaks taken with the new settings (threshold %0d, pulse %0d taps)",
+               taken_new, set_thresh[1], set_len[1]);
+      if (taken_new == 0) begin
+        errors++;
+        $error("tb_cfr: no peak under the new settings");
+      end
+    end
     if (skips != skip_seen) begin
       errors++;
       $error("tb_cfr: skip count %0d, model %0d", skip_seen, skips);
@@ -490,7 +559,7 @@ module tb_cfr;
         x_i[a].push_back(int'($urandom_range(400)) - 200);
         x_q[a].push_back(int'($urandom_range(400)) - 200);
         x_gate[a].push_back(1'b1);
-        x_sof[a].push_back(k == 40 || (change != "" && k == change_at));
+        x_sof[a].push_back(k == 40 + mark_off[a] || (change != "" && k == change_at + mark_off[a]));
       end
       // peaks close to the start of the stream and of a restart
       x_i[a][5] = thresh + 3000;
@@ -524,28 +593,60 @@ module tb_cfr;
           default: n += 2 + $urandom_range(40);
         endcase
       end
+      if (change == "switch") place_around(a, change_at + mark_off[a]);
+      if (change == "reload") place_around(a, relock_at + 4);
     end
+  endtask
+
+  // Peaks on either side of a switch: one between the two thresholds and
+  // one far above them on each side, on a clear floor
+  task automatic place_around(int a, int m);
+    for (int k = m - 8; k <= m + 8; k++) begin
+      x_i[a][k] = int'($urandom_range(400)) - 200;
+      x_q[a][k] = int'($urandom_range(400)) - 200;
+    end
+    x_i[a][m-4] = thresh + 1200;
+    x_q[a][m-1] = -(thresh2 + 3000);
+    x_i[a][m+1] = thresh2 + 2000;
+    x_q[a][m+5] = thresh + 1200;
   endtask
 
   initial begin
     int  n_sym;
     real rms;
     int  stage;
+    int  len2;
+    bit  new_table;
     if (!$value$plusargs("test=%s", test_name)) test_name = "papr";
     if (!$value$plusargs("len=%d", pulse_len)) pulse_len = 63;
     if (!$value$plusargs("symbols=%d", n_sym)) n_sym = 4;
     if (!$value$plusargs("stage=%d", stage)) stage = 0;
     if (!$value$plusargs("relock_at=%d", relock_at)) relock_at = -1;
     if (!$value$plusargs("change=%s", change)) change = "";
+    if (!$value$plusargs("len2=%d", len2)) len2 = 21;
+    if (change == "reload") change_at = relock_at + 200;
+    // marker offsets as antenna delays of 0 to 63 samples give them
+    if ($test$plusargs("offsets")) mark_off = '{0, 63, 21, 42};
     cfg = '0;
+    tbl_wr = '0;
     beat = '0;
     rms = 4000.0;
     thresh = $rtoi(rms * $pow(10.0, 8.0 / 20.0) + 0.5);
     thresh2 = thresh + 2500;
+    new_table = change == "switch" || change == "reload";
     make_pulse(pulse_len);
-    load_pulse();
-    cfg.cfr_thresh[0] = 16'(thresh);
-    cfg.cfr_thresh[1] = 16'(thresh);
+    keep_pulse(0, pulse_len, $test$plusargs("wild_pulse"), 1'b0);
+    set_thresh[0] = thresh;
+    set_thresh[1] = (change == "thresh" || new_table) ? thresh2 : thresh;
+    if (new_table) begin
+      make_pulse(len2);
+      keep_pulse(1, len2, 1'b0, 1'b1);
+    end else begin
+      set_re[1]   = set_re[0];
+      set_im[1]   = set_im[0];
+      set_word[1] = set_word[0];
+      set_len[1]  = set_len[0];
+    end
     cfg.cfr_bypass = 2'b00;
     if (test_name == "bypass") cfg.cfr_bypass = 2'b11;
     if (test_name == "directed") cfg.cfr_bypass = (stage == 0) ? 2'b10 : 2'b01;
@@ -553,6 +654,8 @@ module tb_cfr;
     else make_ofdm(n_sym, rms);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    // the first load comes while the unit is not locked
+    commit(0);
     repeat (3) @(negedge clk);
     lock = 1'b1;
     @(negedge clk);
