@@ -29,6 +29,7 @@ rtl/tba_cpw_mul.sv
 rtl/tba_cpw_window.sv
 rtl/tba_cpw.sv
 rtl/tba_duc_mul.sv
+rtl/tba_duc_hb.sv
 rtl/tba_duc_hb1.sv
 rtl/tba_duc.sv
 rtl/tba_mix_sin_rom.sv

@@ -14,12 +14,8 @@ module tba_duc
   localparam int unsigned FRAC_EXTRA = 3;
   localparam int unsigned Y_W = 16;
   localparam int unsigned PAIRS = 3;
-  localparam int unsigned HIST = 2 * PAIRS - 1;
-  localparam int unsigned CHAIN = N_STREAM * HIST;
-  localparam int unsigned PRE_W = U_W + 1;
   localparam int unsigned COEF_W = 18;
-  localparam int unsigned PROD_W = PRE_W + COEF_W;
-  localparam int unsigned SUM_W = PROD_W + 2;
+  localparam int unsigned SUM_W = U_W + 1 + COEF_W + 2;
   localparam int unsigned SHIFT = 17 + FRAC_EXTRA;
   localparam int unsigned CENTRE_SHIFT = FRAC_EXTRA;
   localparam int unsigned N_J = CYC_PER_TS / CYC_PER_DAC;  // 122.88 Msps samples per input
@@ -139,80 +135,37 @@ module tba_duc
     step_odd_r    <= step_odd;
   end
 
-  // HB2 HISTORY
+  // HB2
   // One shift per cycle; the step eight cycles back belongs to the same stream.
-  u_t [CHAIN-1:0] chain_r;
-  u_t [HIST:0]    taps;  // taps[m] = u[p - m]
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chain_r <= '0;
-    end else if (i_lock) begin
-      chain_r <= '0;
-    end else begin
-      chain_r <= {chain_r[CHAIN-2:0], step_u_r};
-    end
-  end
-
-  always_comb begin
-    taps[0] = step_u_r;
-    for (int m = 1; m <= HIST; m++) begin
-      taps[m] = chain_r[N_STREAM*m-1];
-    end
-  end
-
-  // PRE-ADDERS, pair p adds u[p - 2 + p] and u[p - 3 - p]
-  logic signed [PRE_W-1:0] pre_i_r[PAIRS];
-  logic signed [PRE_W-1:0] pre_q_r[PAIRS];
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PAIRS; p++) begin
-      pre_i_r[p] <= PRE_W'(taps[PAIRS-1-p].i) + PRE_W'(taps[PAIRS+p].i);
-      pre_q_r[p] <= PRE_W'(taps[PAIRS-1-p].q) + PRE_W'(taps[PAIRS+p].q);
-    end
-  end
-
-  // MULTIPLIERS
-  logic signed [PROD_W-1:0] prod_i[PAIRS];
-  logic signed [PROD_W-1:0] prod_q[PAIRS];
-
-  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
-    tba_duc_mul #(
-        .DATA_W(PRE_W),
-        .COEF_W(COEF_W),
-        .COEF  (COEF[p])
-    ) u_mul_i (
-        .i_clk (i_clk),
-        .i_data(pre_i_r[p]),
-        .o_prod(prod_i[p])
-    );
-
-    tba_duc_mul #(
-        .DATA_W(PRE_W),
-        .COEF_W(COEF_W),
-        .COEF  (COEF[p])
-    ) u_mul_q (
-        .i_clk (i_clk),
-        .i_data(pre_q_r[p]),
-        .o_prod(prod_q[p])
-    );
-  end
-
-  // ADDER TREE
-  localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1) <<< (SHIFT - 1);
-
-  logic signed [SUM_W-1:0] level1_i_r[2];
-  logic signed [SUM_W-1:0] level1_q_r[2];
+  u_t                      centre;
+  logic signed [SUM_W-1:0] hb2_sum_i;
+  logic signed [SUM_W-1:0] hb2_sum_q;
   logic signed [SUM_W-1:0] sum_i_r;
   logic signed [SUM_W-1:0] sum_q_r;
 
+  tba_duc_hb #(
+      .DATA_W(U_W),
+      .SIDE_W(2),
+      .DEPTH (N_STREAM),
+      .PAIRS (PAIRS),
+      .COEF_W(COEF_W),
+      .COEF  (COEF),
+      .SUM_W (SUM_W),
+      .SHIFT (SHIFT)
+  ) u_hb2 (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_lock),
+      .i_shift (1'b1),
+      .i_sample(step_u_r),
+      .o_centre(centre),
+      .o_sum_i (hb2_sum_i),
+      .o_sum_q (hb2_sum_q)
+  );
+
   always_ff @(posedge i_clk) begin
-    level1_i_r[0] <= SUM_W'(prod_i[0]) + SUM_W'(prod_i[1]);
-    level1_q_r[0] <= SUM_W'(prod_q[0]) + SUM_W'(prod_q[1]);
-    level1_i_r[1] <= SUM_W'(prod_i[2]) + HALF;
-    level1_q_r[1] <= SUM_W'(prod_q[2]) + HALF;
-    sum_i_r       <= level1_i_r[0] + level1_i_r[1];
-    sum_q_r       <= level1_q_r[0] + level1_q_r[1];
+    sum_i_r <= hb2_sum_i;
+    sum_q_r <= hb2_sum_q;
   end
 
   // STEP TAGS
@@ -236,7 +189,7 @@ module tba_duc
   end
 
   always_ff @(posedge i_clk) begin
-    tag_r <= {tag_r[TAG_PIPE-2:0], step_stream_r, step_odd_r, taps[PAIRS]};
+    tag_r <= {tag_r[TAG_PIPE-2:0], step_stream_r, step_odd_r, centre};
   end
 
   // ROUND AND SATURATE

@@ -20,13 +20,9 @@ module tba_duc_hb1
 );
 
   localparam int unsigned PAIRS = 6;
-  localparam int unsigned HIST = 2 * PAIRS - 1;  // past samples per stream
-  localparam int unsigned CHAIN = N_STREAM * HIST;
   localparam int unsigned X_W = 16;
-  localparam int unsigned PRE_W = X_W + 1;
   localparam int unsigned COEF_W = 18;
-  localparam int unsigned PROD_W = PRE_W + COEF_W;
-  localparam int unsigned SUM_W = PROD_W + 1;
+  localparam int unsigned SUM_W = X_W + 1 + COEF_W + 1;
   localparam int unsigned SHIFT = 17 - FRAC_EXTRA;
   localparam int unsigned PIPE = 5;
 
@@ -41,97 +37,40 @@ module tba_duc_hb1
     cplx16_t iq;
   } tap_t;
 
-  // INPUT HISTORY
-  // One shift per input beat. Streams arrive in strict rotation, so the
-  // current stream's sample from m inputs back sits at chain[8m - 1].
-  tap_t [CHAIN-1:0] chain_r;
-  tap_t             newest;
-  tap_t [   HIST:0] taps;  // taps[m] = x[q - m]
-
-  assign newest = '{gate: i_beat.gate, sof: i_beat.sof, iq: i_beat.iq};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      chain_r <= '0;
-    end else if (i_clear) begin
-      chain_r <= '0;
-    end else if (i_beat.valid) begin
-      chain_r <= {chain_r[CHAIN-2:0], newest};
-    end
-  end
-
-  always_comb begin
-    taps[0] = newest;
-    for (int m = 1; m <= HIST; m++) begin
-      taps[m] = chain_r[N_STREAM*m-1];
-    end
-  end
-
-  // PRE-ADDERS
-  // Pair p (0 = innermost) adds x[q - 5 + p] and x[q - 6 - p].
-  logic signed [PRE_W-1:0] pre_i_r[PAIRS];
-  logic signed [PRE_W-1:0] pre_q_r[PAIRS];
-
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < PAIRS; p++) begin
-      pre_i_r[p] <= PRE_W'(taps[PAIRS-1-p].iq.i) + PRE_W'(taps[PAIRS+p].iq.i);
-      pre_q_r[p] <= PRE_W'(taps[PAIRS-1-p].iq.q) + PRE_W'(taps[PAIRS+p].iq.q);
-    end
-  end
-
-  // MULTIPLIERS
-  logic signed [PROD_W-1:0] prod_i[PAIRS];
-  logic signed [PROD_W-1:0] prod_q[PAIRS];
-
-  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
-    tba_duc_mul #(
-        .DATA_W(PRE_W),
-        .COEF_W(COEF_W),
-        .COEF  (COEF[p])
-    ) u_mul_i (
-        .i_clk (i_clk),
-        .i_data(pre_i_r[p]),
-        .o_prod(prod_i[p])
-    );
-
-    tba_duc_mul #(
-        .DATA_W(PRE_W),
-        .COEF_W(COEF_W),
-        .COEF  (COEF[p])
-    ) u_mul_q (
-        .i_clk (i_clk),
-        .i_data(pre_q_r[p]),
-        .o_prod(prod_q[p])
-    );
-  end
-
-  // ADDER TREE, one level per stage, rounding constant in the second level
-  localparam logic signed [SUM_W-1:0] HALF = SUM_W'(1) <<< (SHIFT - 1);
-
-  logic signed [SUM_W-1:0] level1_i_r[3];
-  logic signed [SUM_W-1:0] level1_q_r[3];
-  logic signed [SUM_W-1:0] level2_i_r[2];
-  logic signed [SUM_W-1:0] level2_q_r[2];
+  // FILTER
+  tap_t                    newest;
+  tap_t                    centre;
   logic signed [SUM_W-1:0] sum_i;
   logic signed [SUM_W-1:0] sum_q;
   logic signed [  U_W-1:0] odd_i_r;
   logic signed [  U_W-1:0] odd_q_r;
 
-  always_ff @(posedge i_clk) begin
-    for (int t = 0; t < 3; t++) begin
-      level1_i_r[t] <= SUM_W'(prod_i[2*t]) + SUM_W'(prod_i[2*t+1]);
-      level1_q_r[t] <= SUM_W'(prod_q[2*t]) + SUM_W'(prod_q[2*t+1]);
-    end
-    level2_i_r[0] <= level1_i_r[0] + level1_i_r[1];
-    level2_q_r[0] <= level1_q_r[0] + level1_q_r[1];
-    level2_i_r[1] <= level1_i_r[2] + HALF;
-    level2_q_r[1] <= level1_q_r[2] + HALF;
-    odd_i_r       <= U_W'(sum_i >>> SHIFT);
-    odd_q_r       <= U_W'(sum_q >>> SHIFT);
-  end
+  assign newest = '{gate: i_beat.gate, sof: i_beat.sof, iq: i_beat.iq};
 
-  assign sum_i = level2_i_r[0] + level2_i_r[1];
-  assign sum_q = level2_q_r[0] + level2_q_r[1];
+  tba_duc_hb #(
+      .DATA_W(X_W),
+      .SIDE_W(2),
+      .DEPTH (N_STREAM),
+      .PAIRS (PAIRS),
+      .COEF_W(COEF_W),
+      .COEF  (COEF),
+      .SUM_W (SUM_W),
+      .SHIFT (SHIFT)
+  ) u_filter (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_clear),
+      .i_shift (i_beat.valid),
+      .i_sample(newest),
+      .o_centre(centre),
+      .o_sum_i (sum_i),
+      .o_sum_q (sum_q)
+  );
+
+  always_ff @(posedge i_clk) begin
+    odd_i_r <= U_W'(sum_i >>> SHIFT);
+    odd_q_r <= U_W'(sum_q >>> SHIFT);
+  end
 
   // CENTRE TAP AND TAGS
   typedef struct packed {
@@ -151,7 +90,7 @@ module tba_duc_hb1
   end
 
   always_ff @(posedge i_clk) begin
-    tag_r <= {tag_r[PIPE-1:0], STREAM_W'(i_beat.stream), taps[PAIRS]};
+    tag_r <= {tag_r[PIPE-1:0], STREAM_W'(i_beat.stream), centre};
   end
 
   assign o_valid  = live_r[PIPE];
