@@ -54,20 +54,33 @@ Each stage has four generators per antenna.
 Frame bank fields
 ~~~~~~~~~~~~~~~~~
 
-========================  ===================================================
-Field                     Taken at
-========================  ===================================================
-``cfr_thresh[s]``         each antenna's marker at stage s, for that antenna
-``cfr_bypass[s]``         each antenna's marker at stage s, for that antenna
-``pulse``,                antenna 0's marker at the input of stage 0, for
-``cfr_pulse_len``         both stages and all antennas
-========================  ===================================================
+The stage settings are ``cfr_thresh[s]`` and ``cfr_bypass[s]`` from
+``i_cfg``, and the pulse table with its length. The table arrives on
+``i_tbl_wr`` after every commit (``id`` = TBL_PULSE, taps 0 to 63, ``last``
+on tap 63) and is written into the one of two banks that is not the latest
+complete one. ``cfr_pulse_len`` is read from ``i_cfg`` with the last tap and
+kept with its bank. On ``last`` that bank becomes the latest. Window words on
+``i_tbl_wr`` are ignored.
 
-Before the first marker after reset ``i_cfg`` is used as it is. The pulse
-table is kept once for both stages, so a change of table or length reaches
-stage 1 and antennas with other delays up to about 100 samples before or
-after their own frame start. ``cfr_pulse_len`` of 0 acts as 1, and values
-above 64 act as 64.
+Each stage takes all four settings for each antenna separately, when that
+antenna's frame marker (``sof``) enters the stage. From that sample on, the
+stage uses the threshold and bypass of ``i_cfg`` and the latest bank as they
+were in the marker's cycle, until the antenna's next marker. A peak at
+sample n uses the settings in force for sample n, and its whole pulse (all
+len taps, including taps that land on samples before the marker) comes from
+that bank and length. A pulse of the previous frame therefore keeps the old
+table on samples after the marker. Stage 1 switches when the marker leaves
+stage 0, and antennas with different delays switch at their own frame
+starts.
+
+Before the first marker after a reset or a lock, every sample takes the
+settings as they are when it enters the stage. A bank that has never been
+loaded acts as a pulse of zeros. ``cfr_pulse_len`` of 0 acts as 1, and
+values above 64 act as 64.
+
+A commit comes at most once per frame and at least LOOKAHEAD cycles before
+the frame start reaches the output, so a load never writes a bank that a
+stage or a running pulse still uses. An assertion checks this.
 
 Designing the pulse
 ~~~~~~~~~~~~~~~~~~~
