@@ -36,6 +36,7 @@ rtl/tba_cpw_queue.sv
 rtl/tba_cpw_bank.sv
 rtl/tba_cpw.sv
 rtl/tba_duc_mul.sv
+rtl/tba_duc_hb.sv
 rtl/tba_duc_hb1.sv
 rtl/tba_duc.sv
 rtl/tba_mix_sin_rom.sv
