@@ -7,6 +7,7 @@ import os
 import pathlib
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -33,15 +34,21 @@ def discover(filters, list_name="tests"):
                     raise SystemExit(f"{tests_file}: line needs a name and a seed: {line}")
                 name, seed, rest = words[0], words[1], words[2:]
                 post = [w[len("@post="):] for w in rest if w.startswith("@post=")]
+                stream = [w[len("@stream="):] for w in rest if w.startswith("@stream=")]
+                unknown = [w for w in rest if w.startswith("@")
+                           and not w.startswith(("@post=", "@stream="))]
+                if unknown:
+                    raise SystemExit(f"{tests_file}: unknown word {unknown[0]}: {line}")
                 plusargs = [w for w in rest if not w.startswith("@")]
-                entries.append((name, int(seed), plusargs, post[0] if post else None))
+                entries.append((name, int(seed), plusargs, post[0] if post else None,
+                                stream[0] if stream else None))
         else:
-            entries.append((top, 1, [], None))
-        for name, seed, plusargs, post in entries:
+            entries.append((top, 1, [], None, None))
+        for name, seed, plusargs, post, stream in entries:
             if filters and not any(f in name or f in top for f in filters):
                 continue
             runs.append({"flist": flist, "top": top, "name": f"{top}:{name}", "seed": seed,
-                         "plusargs": plusargs, "post": post})
+                         "plusargs": plusargs, "post": post, "stream": stream})
     return runs
 
 
@@ -97,6 +104,36 @@ def verilator_build(flist, top, outdir, extra, log, timeout):
     return binary
 
 
+def start_stream_check(script, rundir, log):
+    """Start the checker of a run's capture pieces before the simulation."""
+    stream = rundir / "stream"
+    shutil.rmtree(stream, ignore_errors=True)
+    stream.mkdir(parents=True)
+    out = open(log, "w")
+    cmd = [sys.executable, str(ROOT / script), str(rundir)]
+    out.write("$ " + " ".join(cmd) + "\n")
+    out.flush()
+    proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=ROOT)
+    return proc, out, log
+
+
+def finish_stream_check(checker, rundir, code, timeout):
+    """Tell the checker that the simulation is over and wait for its verdict."""
+    proc, out, log = checker
+    (rundir / "stream" / "simulation_exit").write_text(f"{code}\n")
+    start = time.time()
+    try:
+        rc = proc.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        proc.kill()
+        proc.wait()
+        out.write(f"\nRUNNER: wall-clock limit of {timeout} s reached after the simulation\n")
+        rc = -1
+    out.close()
+    text = log.read_text(errors="replace")
+    return rc == 0 and bool(PASS_LINE.search(text)), time.time() - start
+
+
 def execute(run, args, outdir, builds):
     name = run["name"]
     rundir = outdir / run["top"] / name.split(":", 1)[1]
@@ -118,10 +155,19 @@ def execute(run, args, outdir, builds):
         cmd = shlex.split(filled)
         index = cmd.index("{plusargs}")
         cmd = cmd[:index] + plusargs + cmd[index + 1:]
+    checker = None
+    if run["stream"]:
+        checker = start_stream_check(run["stream"], rundir, rundir / f"{args.label}_stream.log")
     code, seconds = run_cmd(cmd, log, args.timeout, ROOT)
+    stream_ok = True
+    if checker is not None:
+        stream_ok, waited = finish_stream_check(checker, rundir, code, args.timeout)
+        seconds += waited
     text = log.read_text(errors="replace")
     if code != 0:
         return name, "FAIL", f"exit {code}", seconds
+    if not stream_ok:
+        return name, "FAIL", f"stream check {run['stream']} failed", seconds
     if not PASS_LINE.search(text):
         return name, "FAIL", "no RESULT: PASS line", seconds
     if run["post"]:

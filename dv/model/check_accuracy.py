@@ -2,10 +2,10 @@ import sys
 
 import numpy as np
 
+import sample_check as sc
 import tba_model as tm
 
-SNR_TARGET_DB = 60.0
-BLOCK = 1 << 20
+SNR_TARGET_DB = sc.SNR_TARGET_DB
 
 
 def plan_names(names):
@@ -23,10 +23,7 @@ def measure(capture):
     """Per-antenna figures and a list of failure lines."""
     config = capture.config
     failures = []
-    for first, bank in config.banks:
-        if bank.cfr_on():
-            raise tm.ModelError("CFR is on from frame %d (cfr_bypass %d), the accuracy "
-                                "check needs both stages bypassed" % (first, bank.cfr_bypass))
+    sc.require_bypass(config)
     model = tm.Model(config, capture.symbols, capture.n_frames)
     capture.cover = plan_names(tm.cover_points(model))
     failures += model.problems
@@ -35,52 +32,35 @@ def measure(capture):
         failures.append("carrier %d antenna %d frame %d subframe %d symbol %d is transmitted "
                         "but not listed" % (car, ant, slot.frame, slot.subframe, slot.symbol))
     rows = []
+    capture.tallies = []
     for ant in range(tm.N_ANT):
-        signal = error = 0.0
-        count = zeros = leaks = 0
-        first_leak = None
-        max_error = 0.0
-        for lo in range(capture.first_slot, end, BLOCK):
-            hi = min(lo + BLOCK, end)
-            ref, live = model.dac_reference(ant, lo, hi)
-            dut = capture.dut(ant, lo, hi)
-            leak = np.nonzero((dut != 0) & ~live)[0]
-            if leak.size and first_leak is None:
-                first_leak = lo + int(leak[0])
-            leaks += leak.size
-            count += int(live.sum())
-            zeros += int((~live).sum())
-            diff = np.abs(ref[live] - dut[live]) ** 2
-            signal += float(np.sum(np.abs(ref[live]) ** 2))
-            error += float(np.sum(diff))
-            if diff.size:
-                max_error = max(max_error, float(np.sqrt(diff.max())))
-        if not count:
-            snr = float("nan")
-        elif error == 0.0:
-            snr = float("inf")
-        elif signal == 0.0:
-            snr = float("-inf")
-        else:
-            snr = 10 * np.log10(signal / error)
-        rows.append({
-            "ant": ant,
-            "samples": count,
-            "zeros": zeros,
-            "leaks": leaks,
-            "snr": snr,
-            "max_error": max_error * tm.FULL_SCALE,
-            "rms": float(np.sqrt(signal / count)) if count else 0.0,
-        })
-        if not count:
-            failures.append("antenna %d: no transmitted sample in the capture" % ant)
-        elif not snr >= SNR_TARGET_DB:
-            failures.append("antenna %d: SNR %.2f dB below %.1f dB" % (ant, snr, SNR_TARGET_DB))
-        if leaks:
-            cycle = config.base + tm.CYC_PER_DAC * first_leak
-            failures.append("antenna %d: %d non-zero samples outside every gate, first at cycle %d"
-                            % (ant, leaks, cycle))
+        tally = sc.AntennaTally(ant)
+        sc.check_block(model, tally, capture.first_slot, end, capture.dut(ant))
+        capture.tallies.append(tally)
+        rows.append(tally.row())
+        failures += tally.finish()
     return rows, failures
+
+
+def print_tables(rows):
+    print("%-4s %10s %10s %12s %10s %12s %6s %8s" % ("ant", "samples", "zeros", "rms (dBFS)",
+                                                    "SNR (dB)", "max err LSB", "leaks",
+                                                    "symbols"))
+    for row in rows:
+        rms = 20 * np.log10(row["rms"]) if row["rms"] else float("-inf")
+        print("%-4d %10d %10d %12.2f %10.2f %12.1f %6d %8d" % (
+            row["ant"], row["samples"], row["zeros"], rms, row["snr"], row["max_error"],
+            row["leaks"], row["symbols"]))
+    print("%-4s %8s %8s %6s %4s %4s %10s %10s %12s" % ("ant", "car", "frame", "sf", "sym", "",
+                                                     "SNR (dB)", "floor (dB)", "max err LSB"))
+    for row in rows:
+        worst = row["worst"]
+        if worst is None:
+            print("%-4d no symbol with signal" % row["ant"])
+            continue
+        print("%-4d %8d %8d %6d %4d %4s %10.2f %10.2f %12.1f" % (
+            row["ant"], worst.car, worst.frame, worst.subframe, worst.symbol, "",
+            worst.snr(), worst.floor(), worst.max_error))
 
 
 def main(argv):
@@ -93,13 +73,7 @@ def main(argv):
     except (tm.ModelError, OSError) as error:
         print("RESULT: FAIL %s" % error)
         return 1
-    print("%-4s %10s %10s %12s %10s %12s %6s" % ("ant", "samples", "zeros", "rms (dBFS)",
-                                                "SNR (dB)", "max err LSB", "leaks"))
-    for row in rows:
-        rms = 20 * np.log10(row["rms"]) if row["rms"] else float("-inf")
-        print("%-4d %10d %10d %12.2f %10.2f %12.1f %6d" % (row["ant"], row["samples"],
-                                                           row["zeros"], rms, row["snr"],
-                                                           row["max_error"], row["leaks"]))
+    print_tables(rows)
     for name in capture.cover:
         print("COVER %s" % name)
     for line in failures:

@@ -440,13 +440,22 @@ def ifft_body(bins, fft_shift):
     return np.fft.ifft(bins) * NFFT / (1 << shift)
 
 
-def symbol_wave(body, cp_len, gate_len, last_tx, win_len, win_table, suffix_prev):
-    """Gated 30.72 Msps samples of one symbol, CP first, window and ramp applied."""
+def symbol_wave(body, cp_len, gate_len, last_tx, win_len, win_table, suffix_prev,
+                prev_table=None):
+    """Gated 30.72 Msps samples of one symbol, CP first, window and ramp applied.
+
+    The falling window on the predecessor's suffix comes from prev_table, the
+    table of the predecessor's frame, with this symbol's length W.
+    """
     wave = np.concatenate((body[NFFT - cp_len:], body))
     rise = np.asarray(win_table[:win_len], dtype=np.float64) / U15
     fall = rise[::-1]
+    if prev_table is None:
+        overlap_fall = fall
+    else:
+        overlap_fall = np.asarray(prev_table[:win_len], dtype=np.float64)[::-1] / U15
     if win_len:
-        wave[:win_len] = rise * wave[:win_len] + fall * suffix_prev[:win_len]
+        wave[:win_len] = rise * wave[:win_len] + overlap_fall * suffix_prev[:win_len]
     wave = wave[:gate_len]
     if last_tx and win_len:
         count = min(win_len, gate_len)
@@ -581,12 +590,15 @@ class Model:
             slot = item.slot
             bank = self.config.bank(slot.frame)
             car = item.entry.car
+            prev_table = None
             if item.previous is not None:
                 suffix = self.body(item.previous)[:SUFFIX_LEN]
+                prev_table = self.config.bank(item.previous.slot.frame).win[car]
             else:
                 suffix = np.zeros(SUFFIX_LEN)
             item.wave = symbol_wave(self.body(item), slot.cp_len, slot.gate_len,
-                                    slot.last_tx, bank.win_len[car], bank.win[car], suffix)
+                                    slot.last_tx, bank.win_len[car], bank.win[car], suffix,
+                                    prev_table)
         return item.wave
 
     def release(self, before):
@@ -645,8 +657,12 @@ class Model:
         """NCO phase (fraction of a turn) at undelayed sample m."""
         return phase_at(self.config, car, m) / PHASE_MOD
 
-    def antenna_samples(self, ant, m_lo, m_hi, carriers=(0, 1), mixed=True):
-        """Undelayed antenna samples over [m_lo, m_hi) and the gate of each carrier."""
+    def antenna_samples(self, ant, m_lo, m_hi, carriers=(0, 1), mixed=True, magnitude=None):
+        """Undelayed antenna samples over [m_lo, m_hi) and the gate of each carrier.
+
+        magnitude, if given, is an array of m_hi - m_lo to which the sum of the
+        carriers' gated magnitudes is added.
+        """
         n_lo = m_lo // DAC_PER_TS - self.margin_ts
         n_hi = -(-m_hi // DAC_PER_TS) + self.margin_ts
         total = np.zeros(m_hi - m_lo, dtype=np.complex128)
@@ -668,12 +684,18 @@ class Model:
             y = y * gains[frames - frames.min()] / U15
             total += np.where(g, y, 0)
             gates[car] = g
+            if magnitude is not None:
+                magnitude += np.where(g, np.abs(y), 0)
         return total, gates
 
-    def dac_reference(self, ant, slot_lo, slot_hi, block=1 << 18):
-        """Reference samples and open-gate mask for DAC slots [slot_lo, slot_hi)."""
+    def dac_reference(self, ant, slot_lo, slot_hi, block=1 << 18, with_magnitude=False):
+        """Reference samples and open-gate mask for DAC slots [slot_lo, slot_hi).
+
+        with_magnitude adds a third array, the sum of the carriers' magnitudes.
+        """
         ref = np.zeros(slot_hi - slot_lo, dtype=np.complex128)
         live = np.zeros(slot_hi - slot_lo, dtype=bool)
+        total_magnitude = np.zeros(slot_hi - slot_lo, dtype=np.float64)
         for lo in range(slot_lo, slot_hi, block):
             hi = min(lo + block, slot_hi)
             source = self.slot_source(ant, np.arange(lo, hi))
@@ -682,8 +704,12 @@ class Model:
                 continue
             s_lo = int(source[ok].min())
             s_hi = int(source[ok].max()) + 1
-            samples, gates = self.antenna_samples(ant, s_lo, s_hi)
+            magnitude = np.zeros(s_hi - s_lo, dtype=np.float64)
+            samples, gates = self.antenna_samples(ant, s_lo, s_hi, magnitude=magnitude)
             pick = source[ok] - s_lo
+            part_magnitude = np.zeros(hi - lo, dtype=np.float64)
+            part_magnitude[ok] = magnitude[pick]
+            total_magnitude[lo - slot_lo:hi - slot_lo] = part_magnitude
             part_ref = np.zeros(hi - lo, dtype=np.complex128)
             part_live = np.zeros(hi - lo, dtype=bool)
             part_ref[ok] = samples[pick]
@@ -691,6 +717,8 @@ class Model:
             ref[lo - slot_lo:hi - slot_lo] = part_ref
             live[lo - slot_lo:hi - slot_lo] = part_live
             self.release(s_lo // DAC_PER_TS - self.margin_ts)
+        if with_magnitude:
+            return ref, live, total_magnitude
         return ref, live
 
     def zero_regions(self, ant, slot_lo, slot_hi):

@@ -30,14 +30,42 @@ class tba_capture;
 
   // config.txt, symbols.txt and dac.txt, cycles counted from the locking pulse
   static function int write(string dir, tba_ref_model model, tba_dac_monitor mon, longint from, longint to);
+    return write_files({dir, "/config.txt"}, {dir, "/symbols.txt"}, {dir, "/dac.txt"}, model, mon, from, to,
+                       -(longint'(1) << 62));
+  endfunction
+
+  // One piece of a run checked while it goes on: the three capture files as
+  // STREAM/NNNNN_*.txt, then NNNNN_ready with the cycles the piece owns. The
+  // stream checker waits for the ready file, so it is written last.
+  static function int write_piece(string stream, int k, tba_ref_model model, tba_dac_monitor mon,
+                                  longint from, longint to, longint own_lo, longint own_hi, longint sym_from);
+    string prefix = $sformatf("%s/%05d_", stream, k);
+    int    fd;
+    if (write_files({prefix, "config.txt"}, {prefix, "symbols.txt"}, {prefix, "dac.txt"}, model, mon, from,
+                    to, sym_from) != 0)
+      return 1;
+    fd = $fopen({prefix, "ready"}, "w");
+    if (fd == 0) begin
+      $error("[capture] cannot write %sready", prefix);
+      return 1;
+    end
+    $fdisplay(fd, "piece %0d from %0d to %0d own %0d %0d", k, from - model.p, to - model.p, own_lo - model.p,
+              own_hi - model.p);
+    $fclose(fd);
+    return 0;
+  endfunction
+
+  // Symbols whose gate at an antenna ends before sym_from are left out
+  static function int write_files(string config_path, string symbols_path, string dac_path, tba_ref_model model,
+                                  tba_dac_monitor mon, longint from, longint to, longint sym_from);
     int fd;
     int first = mon.first_at(from);
     int last = mon.first_at(to);
     longint end_cycle = (last > first) ? mon.cyc_q[last-1] : from;
 
-    fd = $fopen({dir, "/config.txt"}, "w");
+    fd = $fopen(config_path, "w");
     if (fd == 0) begin
-      $error("[capture] cannot write %s", dir);
+      $error("[capture] cannot write %s", config_path);
       return 1;
     end
     $fdisplay(fd, "advance %0d", model.banks[0].advance);
@@ -50,7 +78,7 @@ class tba_capture;
     end
     $fclose(fd);
 
-    fd = $fopen({dir, "/symbols.txt"}, "w");
+    fd = $fopen(symbols_path, "w");
     for (int c = 0; c < 2; c++)
       for (int k = 0; k < model.syms[c].size(); k++) begin
         tba_sym s = model.syms[c][k];
@@ -58,7 +86,7 @@ class tba_capture;
         for (int a = 0; a < 4; a++) begin
           longint st = model.dac_start(s, a);
           bit zero = s.zero_ant[a] || s.desc == null;
-          if (st >= end_cycle) continue;
+          if (st >= end_cycle || st + 16 * s.gate_len < sym_from) continue;
           $fdisplay(fd, "SYM %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", c, a, s.sfn, s.sf, s.sym,
                     st - model.p, s.cp_len, s.gate_len, s.last_tx, zero);
           if (!zero) begin
@@ -75,7 +103,7 @@ class tba_capture;
       end
     $fclose(fd);
 
-    fd = $fopen({dir, "/dac.txt"}, "w");
+    fd = $fopen(dac_path, "w");
     for (int i = first; i < last; i++) begin
       bit [127:0] v = mon.iq_q[i];
       shortint    part[8];

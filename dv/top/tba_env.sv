@@ -240,6 +240,64 @@ class tba_env;
     end
   endtask
 
+  // Checks from the lock to end_cycle while the run goes on, like
+  // check_on_the_fly, and hands every piece to the stream checker that the
+  // runner starts next to the simulation (@stream= in the run list). Pieces
+  // overlap by more than the longest symbol plus the largest antenna delay, and
+  // each one owns the cycles up to the next one's overlap, so every sample and
+  // every symbol is judged exactly once. The end marker follows the last piece.
+  task stream_check(longint end_cycle, longint piece = 1_000_000);
+    localparam longint OVERLAP = 50_000;
+    localparam longint KEEP = 100_000;  // grids of predecessors, for the window overlap
+    string  stream;
+    longint from = model.p;
+    longint lo = from;
+    longint own_lo = from;
+    longint end_of_model = model.horizon;
+    int     k = 0;
+    int     saved[13];
+    int     fd;
+    if (!$value$plusargs("capture_dir=%s", stream) || stream == "") begin
+      error("the stream check needs +capture_dir");
+      return;
+    end
+    stream = {stream, "/stream"};
+    while (1) begin
+      longint hi = (lo + piece < end_cycle) ? lo + piece : end_cycle;
+      longint own_hi = (hi >= end_cycle) ? hi : hi - OVERLAP;
+      wait_until(hi + 16);
+      saved = model.cnt;
+      model.horizon = (hi + 200_000 < end_of_model) ? hi + 200_000 : end_of_model;
+      for (int c = 0; c < 2; c++) model.match(all_descs(c), c);
+      model.cnt = saved;
+      model.horizon = end_of_model;
+      sb.check(lo, hi, lo == from);
+      n_errors += tba_capture::write_piece(stream, k, model, mon, lo, hi, own_lo, own_hi, lo - OVERLAP);
+      k++;
+      if (hi >= end_cycle) break;
+      own_lo = own_hi;
+      lo = hi - OVERLAP;
+      while (mon.cyc_q.size() > 0 && mon.cyc_q[0] < lo) begin
+        void'(mon.cyc_q.pop_front());
+        void'(mon.iq_q.pop_front());
+      end
+      for (int c = 0; c < 2; c++)
+        foreach (model.syms[c][i]) begin
+          tba_sym s = model.syms[c][i];
+          if (s.start + KEEP >= lo) break;
+          if (s.desc != null) s.desc.grids.delete();
+        end
+      $display("[env] cycle %0d: piece %0d written up to %0d, %0d errors so far", ctl.cycle, k - 1, hi,
+               sb.n_errors);
+    end
+    fd = $fopen({stream, "/end"}, "w");
+    if (fd == 0) error({"cannot write ", stream, "/end"});
+    else begin
+      $fdisplay(fd, "end pieces %0d cycles %0d", k, end_cycle - from);
+      $fclose(fd);
+    end
+  endtask
+
   // Bin of an antenna delay value
   static function string delay_bin(int d);
     if (d == 0 || d == 63) return $sformatf("%0d", d);

@@ -12,5 +12,6 @@ package tba_env_pkg;
   `include "tba_scoreboard.sv"
   `include "tba_capture.sv"
   `include "tba_env.sv"
+  `include "tba_tests_tables.sv"
   `include "tba_tests.sv"
 endpackage

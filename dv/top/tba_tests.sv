@@ -202,6 +202,11 @@ class tba_tests;
       "desc_lead_min": begin
         desc_lead_min(cfg, p);
       end
+      "stream_smoke", "win_table", "cfr_switch": begin
+        tba_table_tests tables = new(env);
+        tables.run(name, cfg);
+        return;
+      end
       default: begin
         env.error({"unknown test ", name});
         env.summary(name);
