@@ -117,6 +117,55 @@ Registers
 
 .. include:: interface/dac.rst
 
+Accuracy
+--------
+
+With both CFR stages bypassed, every DAC sample is compared with a
+double-precision model of the same chain fed the same decoded grids (IFFT
+scaled by 2^-S, CP, window, interpolation, NCO, gain, carrier sum and
+delay, with no rounding anywhere). The error of a sample is the complex
+difference at the port, in s2.13 LSB. A stream symbol at an antenna covers
+the port samples of its gate, from its first CP sample at that antenna for
+4 ``gate_len`` samples.
+
+===============================  ==========================================  ============
+Figure                           Applies to                                  Limit
+===============================  ==========================================  ============
+sample error                     magnitude of the error of every sample      9.5 LSB
+symbol error power               mean of abs(error)^2 over the samples of    4.1 LSB^2
+                                 one stream symbol at one antenna, for
+                                 symbols of 64 samples or more
+capture SNR                      reference energy over error energy of one   60 dB
+                                 antenna over all its gated samples
+===============================  ==========================================  ============
+
+The symbol limit sets a floor for each symbol's SNR of
+10 log10(P / 4.1 LSB^2), where P is the mean reference power over the
+symbol's samples. A 100-RB carrier whose grid has an rms of 4096 gives
+2,217 LSB rms at the port with gain 1.0, and a floor of 60.8 dB, or 63.8 dB
+with both such carriers on the antenna. The sample bound holds while no
+stage saturates and the magnitudes of the two carriers at a sample add up to
+at most 32,768 LSB.
+
+Both limits come from the error budget of the stages, per I or Q component:
+
+- IFFT: 0.216 LSB^2 for the worst shift schedule (0x2AD), 0.094 from the
+  output rounding and 0.122 from the stage and twiddle roundings carried
+  through the later stages.
+- Window: 1/12 LSB^2 per rounding, counted twice for every sample.
+- Interpolation: the IFFT and window errors pass with a power gain of at
+  most 1.0 (output phase 0), and the filter roundings add 1/12 LSB^2.
+- Mixer: 1/12 LSB^2 from the final rounding and a mean of -1/32 LSB per
+  carrier from the 2^-17 truncation. The NCO and the s1.14 twiddles add
+  errors proportional to the signal, 84 dB below it.
+
+With two carriers at gain 1.0 this is 1.02 LSB^2 per component, or
+2.05 LSB^2 for the complex error. The symbol limit allows 3 dB above that
+for the spread of a mean over as few as 64 samples. The sample bound is the
+radius that a circular Gaussian error of that power exceeds with a
+probability of 10^-12 (7.5 LSB), plus the mixer's proportional error at
+32,768 LSB (1.9 LSB). ``dv/model/error_budget.py`` repeats the computation.
+
 Errors
 ------
 

@@ -16,6 +16,14 @@ feature not yet built, with its reason.
        starts in the run). Symbols inside a contiguous run are checked by
        exact zeros outside the gates, energy inside them and the counters, so
        a shift of one such symbol by a few cycles would go unseen there.
+   * - ``win_change`` and ``win_table`` fail until the window switch change
+     - The checks follow the window switch rule of the merged design: the
+       first symbol of a new frame applies the old frame's falling window to
+       its predecessor's suffix, and the old frame's last symbol stays on the
+       old table. The current ``tba_cpw`` applies the new table to both
+       windows from sample 0 of the frame, so the first symbol of frame 1
+       misses its per-symbol floor by about 40 dB (errors up to 4,500 LSB).
+       Checked against the current rule, both captures pass at 69.6 dB.
    * - ``tba_cpw`` hold at the unit layout
      - ``make pnr-tba_cpw`` misses hold after two attempts: best figures
        -169.3 ps at the slow corner and -86.5 ps at the fast corner. The

@@ -36,7 +36,10 @@ order.
   f[i] = r[W-1-i], the first W samples become r[i] cp[i] + f[i] s[i], where
   s holds body samples 0 to W-1 of the previous symbol of the same stream.
   s is zero when that symbol was a zero symbol, had ``last_tx`` set, or does
-  not end where this one starts.
+  not end where this one starts. r, W and the ramp-down come from the table
+  of the symbol's own frame, and f from the table of the previous symbol's
+  frame (f[i] = r_old[W-1-i] with the new W), so a table change at a frame
+  boundary leaves the old frame's last symbol wholly on the old table.
 - Ramp-down. A symbol whose transmission ends at its gate end multiplies its
   last W gated samples by f. When the gate holds fewer than W samples, the
   last entries of f are used.
@@ -155,7 +158,15 @@ inside the captured cycles must be listed.
    * - accuracy
      - ``10 log10(sum |ref|^2 / sum |ref - dut|^2)`` per antenna over the
        samples with a gate open
-     - at least 60 dB
+     - capture SNR of the Accuracy section
+   * - sample error
+     - ``|ref - dut|`` of every sample, gated or not
+     - sample error of the Accuracy section
+   * - symbol error
+     - mean ``|ref - dut|^2`` over each listed stream symbol at its antenna
+       (every symbol of both carriers on every antenna), reported as the
+       symbol's SNR against its floor
+     - symbol error power of the Accuracy section
    * - exact zeros
      - DUT samples where no carrier gate is open on the antenna
      - all zero
@@ -167,6 +178,17 @@ inside the captured cycles must be listed.
      - rms(DUT - ref) / rms(ref) of the demodulated loaded subcarriers, per
        antenna and carrier
      - at most 5 %
+
+The symbol figures are what catch a local fault. A symbol moved by one
+30.72 Msps sample drops to an SNR near 0 dB, and one stale or duplicated
+sample shows as an error of hundreds of LSB, while the whole-capture figure
+of a long capture may stay above 60 dB. ``check_accuracy.py`` prints a
+second table with the worst symbol of each antenna (carrier, frame,
+subframe, symbol, SNR, floor and largest error) and one ``FAIL:`` line per
+symbol over a limit. A symbol is judged where its gate starts, so a symbol
+that the capture cuts at its end is judged on the samples it has. Symbols
+shorter than 64 samples get no SNR figure, but every one of their samples is
+held to the sample bound.
 
 An antenna whose reference is zero throughout (all its grids empty or its
 gains zero) has no accuracy figure. It passes only if every captured sample
@@ -183,6 +205,59 @@ the middle of its CP, and the subcarriers whose grid value is non-zero are
 kept. Symbols cut by a gate and zero symbols are left out. Because the two
 signals go through identical processing, the interpolators' passband ripple
 and the window cancel, and only what CFR (and rounding) added remains.
+
+Long runs
+~~~~~~~~~
+
+A run of 20 frames (about 98 million cycles, 24.6 million samples per
+antenna) cannot keep a capture. The testbench's ``stream_check`` writes it in
+pieces instead, and ``check_stream.py RUN_DIR`` checks each piece while the
+simulation goes on.
+
+- Piece k is written as ``RUN_DIR/stream/NNNNN_config.txt``,
+  ``NNNNN_symbols.txt`` and ``NNNNN_dac.txt`` in the capture format, then
+  ``NNNNN_ready`` with the line ``piece k from LO to HI own A B`` (cycles
+  from the locking pulse). The checker waits for the ready file, so it is
+  written last.
+- Pieces are one million cycles long and overlap by 50,000 cycles, more
+  than the longest symbol plus the largest antenna delay. A piece owns the
+  cycles from the end of the previous piece's own range up to 50,000 cycles
+  before its end (the last one up to its end). Samples are counted, and
+  symbols judged, only in the piece that owns them, so each is checked
+  exactly once with all of its samples present.
+- Each symbol list holds every symbol whose gate ends less than 50,000
+  cycles before the piece, so the first symbols of a piece find the
+  predecessor whose suffix they overlap.
+- The checker applies every check of ``check_accuracy.py`` to each piece,
+  deletes the piece (it keeps the first failed one for a look), and adds up
+  the per-antenna sums.
+- After the last piece the testbench writes ``RUN_DIR/stream/end`` with
+  ``end pieces N cycles C``. The runner writes ``simulation_exit`` when the
+  simulation stops. The checker prints ``RESULT: PASS`` only if it checked N
+  pieces with no failure and found the end marker. A run that stops without
+  the marker, or leaves a numbered piece out, fails.
+
+The summary gives, per antenna, the gated and zero samples, the whole-run
+SNR, the largest sample error and the symbols checked, the symbols checked
+per stream, the worst symbol of each antenna, the number of pieces and the
+cycles run. A piece takes the checker about 2.5 s, against about 10 s for
+the simulator to run its million cycles.
+
+Settings switch of the peak cancellation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``check_cfr_switch.py DIR`` needs CFR on and at least two frame banks. It
+runs a model of the Peak cancellation section on the capture (the peak rule,
+four generators per stage and antenna with their rest time, the pulse sum
+rounded half up and subtracted) and compares every sample. The stages are
+fed the model's own sample rounded as the mixer rounds it. Each stage of each
+antenna takes threshold, bypass, pulse length and pulse table of frame f at
+that antenna's frame marker (sample 0 of frame f leaving with frame f's
+delay), and a peak takes its whole pulse from the settings in force at its
+own sample. A sample may differ from the model by the sample bound of the
+Accuracy section plus 6 LSB for the CORDIC. The check fails if an antenna has
+no stage-0 peak within 200 samples of a frame marker, because such a run
+cannot show the switch.
 
 ``tba_model.Model.zero_regions(ant, lo, hi)`` returns the DAC slot intervals
 with no gate open on an antenna. Both checks assert exact zeros there, which
@@ -202,6 +277,19 @@ the CFR check, and a capture across a frame boundary with RB count, window,
 NCO, gain and antenna delay changes). Four planted faults (output one sample
 late, I and Q swapped, window missing, NCO sign flipped) must each fail the
 accuracy check.
+
+Further self-tests hold the per-symbol and per-sample checks to their
+purpose. A clean synthetic capture passes with its worst symbol well above
+its floor. One symbol moved by one 30.72 Msps sample (four port samples)
+inside a run of symbols, one duplicated sample and one stale sample (the
+sample one symbol earlier) must each fail with the symbol named, the last
+two while the whole-capture SNR stays above 60 dB. A capture cut into
+overlapping pieces must give ``check_stream.py`` the same sample and
+symbol counts as the whole capture, a stale sample in one piece must fail
+it, and a run without its end marker must fail. The window test computes
+the first symbol of a frame after a table change by hand, old falling
+window and new rising one. The accuracy limits must match
+``error_budget.py``.
 
 Test plan
 ---------
@@ -267,6 +355,11 @@ Test                Stimulus                                   Capture check
 ``reconfig_6_100``  carrier 0 from 6 to 100 RBs at a frame     accuracy
                     boundary while carrier 1 runs, DwPTS
                     24144 Ts
+``win_table``       window tables and W of both carriers       accuracy
+                    changed at a frame boundary while both
+                    carriers transmit
+``cfr_switch``      CFR thresholds, pulse and length changed   CFR model, sample
+                    at a frame boundary, delays 0 and 63       by sample
 ==================  =========================================  ==================
 
 The accuracy target names 16QAM and 64QAM grids as well as QPSK. A run for

@@ -31,6 +31,7 @@ Class                Role
 ``tba_scoreboard``   DAC samples against the reference model
 ``tba_capture``      capture files for the Python model
 ``tba_tests``        the test programs selected by ``+test=NAME``
+``tba_table_tests``  the table switch tests and the stream check run
 ===================  ===========================================================
 
 DDR model
@@ -166,6 +167,16 @@ antenna delay, so every symbol lies wholly inside one window. After each
 window the monitor drops the samples and the descriptors drop the grids that
 no later window needs, and the run writes no capture.
 
+``tba_env.stream_check(end_cycle)`` does the same from the locking pulse to
+``end_cycle`` and also hands every window to the double-precision model,
+which checks each sample and each symbol (the long runs section of the
+verification notes). A second argument sets the piece length, one million
+cycles by default. It writes the pieces into the ``stream`` folder of the
+folder given by ``+capture_dir``, which the runner sets, and keeps the
+grids of the symbols that start up to 100,000 cycles before a window for the
+window overlap. A test calls it in place of ``check_on_the_fly``, and its
+run list line names the checker with ``@stream=dv/model/check_stream.py``.
+
 After the run the test reads the event counters and compares missing, late
 and invalid descriptor, grid late, bus error, late symbol and pulse error
 with the model (the tests that move a pulse add the pulse errors they cause). It compares the status word of every descriptor whose grid
@@ -188,7 +199,11 @@ capture described in the verification notes.
 Tests
 ~~~~~
 
-Runs are listed in ``dv/top/tb_top.tests``. ADVANCE is at ADVANCE_MAX, so the
+Runs are listed in ``dv/top/tb_top.tests``, one a line as
+``name seed +plusargs @post=SCRIPT @stream=SCRIPT``. The runner calls the
+``@post`` script on the run folder after a passing simulation, and starts the
+``@stream`` script on it before the simulation, then waits for its verdict.
+A run passes only if the simulation and every script named pass. ADVANCE is at ADVANCE_MAX, so the
 first frame starts LOOKAHEAD + L_OUT + TIMER_LEAD cycles after the lock, and
 the lock comes 400 cycles after programming ends. Unless a test says
 otherwise, both carriers have 100 RBs, FDD, normal CP, W = 0, CFR bypassed,
@@ -256,6 +271,18 @@ Test                Stimulus
                     check
 ``frames20``        +frames=N frames (20 by default) at full load, checked on
                     the fly, below
+``stream_smoke``    both carriers at full load, W = 32 on carrier 1, delays
+                    0, 63, 17 and 40, 2.3 million cycles checked in pieces by
+                    the stream checker
+``win_table``       subframes 9 and 0 sent and the rest uplink, both carriers
+                    change window table and W at the first frame boundary
+                    (carrier 0 from a 32-tap raised cosine to a 64-tap linear
+                    ramp, carrier 1 from a 64-tap linear ramp to a 16-tap
+                    raised cosine), accuracy check
+``cfr_switch``      the same frames with CFR on at about 5 dB above the RMS,
+                    delays 0, 63, 0 and 63, thresholds, pulse (63 to 31 taps)
+                    and length changed at the first frame boundary, checked
+                    sample by sample against the peak-cancellation model
 ==================  =========================================================
 
 The meter checks compute every expected value from the samples the monitor

@@ -43,14 +43,14 @@ def measure(capture):
 
 
 def print_tables(rows):
-    print("%-4s %10s %10s %12s %10s %12s %6s %8s" % ("ant", "samples", "zeros", "rms (dBFS)",
-                                                    "SNR (dB)", "max err LSB", "leaks",
-                                                    "symbols"))
+    print("%-4s %10s %10s %12s %10s %12s %6s %8s %14s" % (
+        "ant", "samples", "zeros", "rms (dBFS)", "SNR (dB)", "max err LSB", "leaks", "symbols",
+        "sym err LSB^2"))
     for row in rows:
         rms = 20 * np.log10(row["rms"]) if row["rms"] else float("-inf")
-        print("%-4d %10d %10d %12.2f %10.2f %12.1f %6d %8d" % (
+        print("%-4d %10d %10d %12.2f %10.2f %12.1f %6d %8d %14.2f" % (
             row["ant"], row["samples"], row["zeros"], rms, row["snr"], row["max_error"],
-            row["leaks"], row["symbols"]))
+            row["leaks"], row["symbols"], row["largest_power"]))
     print("%-4s %8s %8s %6s %4s %4s %10s %10s %12s" % ("ant", "car", "frame", "sf", "sym", "",
                                                      "SNR (dB)", "floor (dB)", "max err LSB"))
     for row in rows:

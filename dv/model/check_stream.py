@@ -116,14 +116,14 @@ def read_end(path):
 
 
 def summary(state, cycles):
-    print("%-4s %10s %10s %12s %10s %12s %6s" % ("ant", "samples", "zeros", "SNR (dB)",
-                                                "max err LSB", "symbols", "leaks"))
+    print("%-4s %10s %10s %12s %12s %10s %6s %14s" % ("ant", "samples", "zeros", "SNR (dB)",
+                                                     "max err LSB", "symbols", "leaks",
+                                                     "sym err LSB^2"))
     for tally in state.tallies:
         row = tally.row()
-        print("%-4d %10d %10d %12.2f %10.1f %12d %6d" % (row["ant"], row["samples"],
-                                                         row["zeros"], row["snr"],
-                                                         row["max_error"], row["symbols"],
-                                                         row["leaks"]))
+        print("%-4d %10d %10d %12.2f %12.1f %10d %6d %14.2f" % (
+            row["ant"], row["samples"], row["zeros"], row["snr"], row["max_error"],
+            row["symbols"], row["leaks"], row["largest_power"]))
     for tally in state.tallies:
         print("symbols checked: antenna %d carrier 0 %d carrier 1 %d"
               % (tally.ant, tally.symbols.get(0, 0), tally.symbols.get(1, 0)))

@@ -24,7 +24,6 @@ OUTPUT_VAR = (0.0 + 0.0625 + 0.25 + 0.0625) / 4
 TWIDDLE_REL = 2 * (2.0 ** -14) ** 2 / 12
 
 WINDOW_VAR = 1.0 / 12  # per rounding, at most two on one sample
-HB_BOUND = 0.59
 HB_VAR = 1.0 / 12 + (1.0 / 8) ** 2 / 12
 MIX_TRUNC_STEP = 2.0 ** -4  # 2^-17 of 1.0
 MIX_VAR = 1.0 / 12
@@ -63,7 +62,6 @@ def interpolator_phases():
 def budget():
     phases = interpolator_phases()
     power_gain = [float(np.sum(g ** 2)) for g in phases]
-    l1_gain = [float(np.sum(np.abs(g))) for g in phases]
     worst = max(SHIFT_SCHEDULES, key=lambda m: fft_error(m)[0])
     fft_var, fft_inner = fft_error(worst)
 
@@ -88,7 +86,6 @@ def budget():
         "fft_var": fft_var,
         "fft_inner_var": fft_inner,
         "interp_power_gain": power_gain,
-        "interp_l1_gain": l1_gain,
         "carrier_var": carrier_var,
         "abs_var": abs_var,
         "rel_power_db": 10 * math.log10(rel_power),

@@ -55,6 +55,7 @@ class AntennaTally:
         self.max_error_cycle = None
         self.symbols = {}  # (car) -> count
         self.worst = None
+        self.largest_power = 0.0  # LSB^2, of the symbols the limit applies to
         self.failures = []
         self.carrier_sum_over = 0
 
@@ -82,6 +83,7 @@ class AntennaTally:
             "over_bound": self.over_bound,
             "symbols": sum(self.symbols.values()),
             "worst": self.worst,
+            "largest_power": self.largest_power,
         }
 
     def finish(self):
@@ -188,6 +190,11 @@ def check_block(model, tally, lo, hi, dut, own_lo=None, own_hi=None):
 
 
 def judge_symbol(tally, result):
+    if result.max_error > SAMPLE_ERROR_BOUND:
+        tally.failures.append("%s: largest error %.1f LSB above %.1f LSB"
+                              % (result.name(), result.max_error, SAMPLE_ERROR_BOUND))
+    if result.samples >= MIN_SYMBOL_SAMPLES:
+        tally.largest_power = max(tally.largest_power, result.error_power())
     if result.samples >= MIN_SYMBOL_SAMPLES and result.error_power() > SYMBOL_ERROR_POWER:
         if result.signal > 0.0:
             tally.failures.append("%s: SNR %.2f dB below its floor of %.2f dB, largest "

@@ -509,3 +509,208 @@ def test_check_runs_as_script(tmp_path):
     run = subprocess.run([sys.executable, script, str(tmp_path)], cwd=root,
                          capture_output=True, text=True, timeout=60)
     assert run.returncode == 0 and run.stdout.rstrip().endswith("RESULT: PASS")
+
+
+# PER-SYMBOL AND PER-SAMPLE CHECKS
+
+
+def test_limits_follow_the_budget():
+    import error_budget
+    import sample_check
+    figures = error_budget.budget()
+    assert figures["symbol_error_power"] <= sample_check.SYMBOL_ERROR_POWER
+    assert sample_check.SYMBOL_ERROR_POWER < figures["symbol_error_power"] + 0.1
+    assert figures["sample_bound"] <= sample_check.SAMPLE_ERROR_BOUND
+    assert sample_check.SAMPLE_ERROR_BOUND < figures["sample_bound"] + 0.5
+    assert figures["worst_schedule"] == 0x2AD
+
+
+def single_carrier_capture(tmp_path, end=40000, seed=20):
+    values = settings(car1_enable=0, car0_win_len=16, car0_win=list(sc.raised_cosine(16)))
+    directory = str(tmp_path)
+    model, refs = sc.build(directory, [(0, values)], -256, end, seed=seed)
+    config = tm.parse_config(os.path.join(directory, "config.txt"))
+    dut = np.array([np.where(r != 0, sc.quantize(r), 0) for r in refs])
+    return model, config, dut
+
+
+def rewrite_dac(tmp_path, config, dut):
+    sc.write_dac(os.path.join(str(tmp_path), "dac.txt"), config, -256, dut)
+
+
+def span_of(model, ant, subframe, symbol):
+    for begin, end, item in __import__("sample_check").symbol_spans(model, ant):
+        if item.slot.subframe == subframe and item.slot.symbol == symbol:
+            return begin + 256, end + 256  # index into dut, which starts at slot -256
+    raise AssertionError("no such symbol")
+
+
+def whole_snr_ok(out):
+    return "below 60.0 dB" not in out
+
+
+def test_clean_capture_passes_per_symbol(tmp_path, capsys):
+    model, config, dut = single_carrier_capture(tmp_path)
+    capture = tm.Capture(str(tmp_path))
+    rows, failures = check_accuracy.measure(capture)
+    assert failures == []
+    for row in rows:
+        worst = row["worst"]
+        # only the final rounding: 2 / 12 LSB^2
+        assert worst.snr() > worst.floor() + 12
+        assert row["max_error"] <= 0.5 * np.sqrt(2) + 1e-9
+        assert row["symbols"] == 5
+    code, out = run_check(check_accuracy, tmp_path, capsys)
+    assert code == 0 and "RESULT: PASS" in out and "floor (dB)" in out
+
+
+def test_symbol_late_by_one_sample_fails(tmp_path, capsys):
+    model, config, dut = single_carrier_capture(tmp_path)
+    begin, end = span_of(model, 2, 0, 2)
+    assert begin > 4 * 2208  # inside the contiguous run of subframe 0
+    dut[2, begin + 4:end + 4] = dut[2, begin:end].copy()
+    rewrite_dac(tmp_path, config, dut)
+    code, out = run_check(check_accuracy, tmp_path, capsys)
+    assert code == 1
+    assert "carrier 0 antenna 2 frame 0 subframe 0 symbol 2" in out
+    assert "below its floor" in out and "samples with an error above 9.5 LSB" in out
+    line = [l for l in out.splitlines() if "subframe 0 symbol 2 " in l and "SNR" in l][0]
+    assert float(line.split("SNR ")[1].split()[0]) < 20
+
+
+def pick_sample(dut, ant, begin, end, other, low=40, high=200):
+    """A sample in [begin, end) whose replacement by other(k) changes it by low to high LSB."""
+    for k in range(begin + 300, end - 300):
+        change = abs(dut[ant, k] - other(k))
+        if low < change < high:
+            return k
+    raise AssertionError("no suitable sample")
+
+
+def test_duplicated_sample_fails(tmp_path, capsys):
+    model, config, dut = single_carrier_capture(tmp_path)
+    begin, end = span_of(model, 1, 0, 3)
+    k = pick_sample(dut, 1, begin, end, lambda k: dut[1, k - 1])
+    dut[1, k] = dut[1, k - 1]
+    rewrite_dac(tmp_path, config, dut)
+    code, out = run_check(check_accuracy, tmp_path, capsys)
+    assert code == 1 and whole_snr_ok(out)
+    assert "antenna 1: 1 samples with an error above 9.5 LSB" in out
+    assert "carrier 0 antenna 1 frame 0 subframe 0 symbol 3" in out
+
+
+def test_stale_sample_fails(tmp_path, capsys):
+    model, config, dut = single_carrier_capture(tmp_path)
+    begin, end = span_of(model, 3, 0, 3)
+    previous, _ = span_of(model, 3, 0, 2)
+    step = begin - previous
+    k = pick_sample(dut, 3, begin, end, lambda k: dut[3, k - step])
+    dut[3, k] = dut[3, k - step]
+    rewrite_dac(tmp_path, config, dut)
+    code, out = run_check(check_accuracy, tmp_path, capsys)
+    assert code == 1 and whole_snr_ok(out)
+    assert "antenna 3: 1 samples with an error above 9.5 LSB" in out
+    assert "carrier 0 antenna 3 frame 0 subframe 0 symbol 3" in out
+
+
+def test_window_table_switch_uses_old_falling_window(tmp_path):
+    old = settings(car1_enable=0, car0_win_len=32, car0_win=list(sc.raised_cosine(32)),
+                   tdd_pattern=(2 << 2))  # subframe 9 of frame 0 is sent
+    linear = [int(round(32768 * (i + 0.5) / 48)) for i in range(48)] + [0] * 16
+    config = config_from(tmp_path, [(0, old), (1, {"car0_win_len": 48, "car0_win": linear})])
+    rng = np.random.default_rng(21)
+    entries = sc.make_entries(config, 2, tm.FRAME_DAC - 20000, tm.FRAME_DAC + 20000, rng)
+    model = tm.Model(config, entries, 2, check_complete=False)
+    first = [s for s in model.streams[(0, 0)] if s.start == tm.FRAME_TS][0]
+    last = first.previous
+    assert last is not None and last.slot.frame == 0
+    body = tm.ifft_body(tm.grid_to_bins(first.entry.grid / tm.FULL_SCALE, 100), 0x2AD)
+    suffix = tm.ifft_body(tm.grid_to_bins(last.entry.grid / tm.FULL_SCALE, 100), 0x2AD)[:48]
+    rise = np.array(linear[:48]) / tm.U15
+    fall_old = sc.raised_cosine(32)[:48][::-1] / tm.U15  # c_old[47 - j], zero past 32
+    expect = rise * body[2048 - 160:2048 - 112] + fall_old * suffix
+    assert np.allclose(model.wave(first)[:48], expect)
+    assert not np.allclose(model.wave(first)[:48], rise * body[2048 - 160:2048 - 112]
+                           + rise[::-1] * suffix)
+
+
+# STREAM CHECK
+
+
+def write_pieces(tmp_path, dut, config, piece, overlap, end_marker=True):
+    """Cut a synthetic capture into stream pieces as the testbench writes them."""
+    run = os.path.join(str(tmp_path), "run")
+    stream = os.path.join(run, "stream")
+    os.makedirs(stream)
+    symbols = open(os.path.join(str(tmp_path), "symbols.txt")).read()
+    config_text = open(os.path.join(str(tmp_path), "config.txt")).read()
+    first = -256
+    total = dut.shape[1]
+    lo = 0
+    own_lo = 0
+    k = 0
+    while True:
+        hi = min(lo + piece, total)
+        own_hi = hi if hi == total else hi - overlap
+        prefix = os.path.join(stream, "%05d_" % k)
+        open(prefix + "config.txt", "w").write(config_text)
+        open(prefix + "symbols.txt", "w").write(symbols)
+        sc.write_dac(prefix + "dac.txt", config, first + lo, dut[:, lo:hi])
+        cycle = lambda index: config.base + tm.CYC_PER_DAC * (first + index)
+        open(prefix + "ready", "w").write("piece %d from %d to %d own %d %d\n"
+                                          % (k, cycle(lo), cycle(hi), cycle(own_lo),
+                                             cycle(own_hi)))
+        k += 1
+        if hi == total:
+            break
+        own_lo = own_hi
+        lo = hi - overlap
+    if end_marker:
+        open(os.path.join(stream, "end"), "w").write("end pieces %d cycles %d\n"
+                                                     % (k, 4 * total))
+    else:
+        open(os.path.join(stream, "simulation_exit"), "w").write("0\n")
+    return run, k
+
+
+def test_stream_check_passes_and_counts_once(tmp_path, capsys):
+    import check_stream
+    model, config, dut = single_carrier_capture(tmp_path, end=60000)
+    run, pieces = write_pieces(tmp_path, dut, config, 25000, 12000)
+    assert pieces == 4
+    code = check_stream.main([run, "--poll", "0.01"])
+    out = capsys.readouterr().out
+    assert code == 0 and out.rstrip().endswith("RESULT: PASS"), out
+    whole = check_accuracy.measure(tm.Capture(str(tmp_path)))[0]
+    lines = [l for l in out.splitlines() if l.startswith("symbols checked: antenna 0 ")]
+    assert lines == ["symbols checked: antenna 0 carrier 0 %d carrier 1 0" % whole[0]["symbols"]]
+    table = [l.split() for l in out.splitlines() if l[:1].isdigit() and len(l.split()) == 8]
+    assert [int(t[1]) for t in table] == [row["samples"] for row in whole]
+    assert [int(t[2]) for t in table] == [row["zeros"] for row in whole]
+    assert os.listdir(os.path.join(run, "stream")) == ["end"]
+    assert "worst symbol" in out and "cycles run %d," % (4 * dut.shape[1]) in out
+
+
+def test_stream_check_catches_a_stale_sample_in_one_piece(tmp_path, capsys):
+    import check_stream
+    model, config, dut = single_carrier_capture(tmp_path, end=60000)
+    begin, end = span_of(model, 0, 0, 5)
+    previous, _ = span_of(model, 0, 0, 4)
+    step = begin - previous
+    k = pick_sample(dut, 0, begin, end, lambda k: dut[0, k - step])
+    dut[0, k] = dut[0, k - step]
+    run, _ = write_pieces(tmp_path, dut, config, 25000, 12000)
+    code = check_stream.main([run, "--poll", "0.01"])
+    out = capsys.readouterr().out
+    assert code == 1 and "RESULT: FAIL" in out
+    assert "samples with an error above 9.5 LSB" in out
+    assert "subframe 0 symbol 5" in out
+
+
+def test_stream_check_needs_the_end_marker(tmp_path, capsys):
+    import check_stream
+    model, config, dut = single_carrier_capture(tmp_path, end=30000)
+    run, _ = write_pieces(tmp_path, dut, config, 25000, 12000, end_marker=False)
+    code = check_stream.main([run, "--poll", "0.01"])
+    out = capsys.readouterr().out
+    assert code == 1 and "without its end marker" in out
