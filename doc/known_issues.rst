@@ -24,6 +24,15 @@ feature not yet built, with its reason.
        windows from sample 0 of the frame, so the first symbol of frame 1
        misses its per-symbol floor by about 40 dB (errors up to 4,500 LSB).
        Checked against the current rule, both captures pass at 69.6 dB.
+   * - ``cfr_switch`` fails until the CFR switch change
+     - The check follows the switch rule of the merged design: each stage of
+       each antenna takes threshold, bypass, pulse and length at its own
+       frame marker, and a peak takes its whole pulse from the settings in
+       force at its own sample. On the current ``tba_cfr`` the samples up to
+       40 before the frame start of antennas 0, 2 and 3 differ from the
+       model by up to 490 LSB, where pulses of peaks just before the
+       boundary reach past it. Away from the boundary the largest difference
+       is 4.5 LSB.
    * - ``tba_cpw`` hold at the unit layout
      - ``make pnr-tba_cpw`` misses hold after two attempts: best figures
        -169.3 ps at the slow corner and -86.5 ps at the fast corner. The

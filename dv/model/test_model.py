@@ -714,3 +714,70 @@ def test_stream_check_needs_the_end_marker(tmp_path, capsys):
     code = check_stream.main([run, "--poll", "0.01"])
     out = capsys.readouterr().out
     assert code == 1 and "without its end marker" in out
+
+
+# PEAK CANCELLATION MODEL
+
+
+def cfr_config(tmp_path, taps, threshold, banks_later=None, delays=(0, 0, 0, 0)):
+    pulse = []
+    for tap in taps:
+        pulse += [int(round(16384 * tap)), 0]
+    pulse += [0] * (2 * tm.PULSE_TAPS - len(pulse))
+    first = settings(cfr_bypass=0, cfr_thresh=[threshold, 0x7FFF], cfr_pulse_len=len(taps),
+                     cfr_pulse=pulse, ant_delay=list(delays))
+    return config_from(tmp_path, [(0, first)] + (banks_later or []))
+
+
+def test_cfr_stage_by_hand(tmp_path):
+    import cfr_model as cm
+    config = cfr_config(tmp_path, [0.25, 0.5, 1.0, 0.5, 0.25], 6000)
+    x = np.zeros(200, dtype=np.complex128)
+    x[99:102] = [7000, 8000, 7000]
+    frames = np.zeros(200, dtype=np.int64)
+    y, result = cm.stage(x, frames, config, 0)
+    assert [n for n, _ in result.peaks] == [100]
+    assert list(y[97:104].real) == [0, -500, 6000, 6000, 6000, -500, 0]
+    # complex peak: the excess leaves along the peak's own direction
+    x[:] = 0
+    x[100] = 6000 + 8000j
+    y, _ = cm.stage(x, frames, config, 0)
+    assert abs(y[100]) == pytest.approx(6000, abs=1)
+    assert y[101] == pytest.approx(-np.round(0.5 * 4000 * 0.6) - 1j * np.round(0.5 * 4000 * 0.8))
+
+
+def test_cfr_plateau_and_generators(tmp_path):
+    import cfr_model as cm
+    config = cfr_config(tmp_path, [1.0], 1000)
+    frames = np.zeros(400, dtype=np.int64)
+    x = np.zeros(400, dtype=np.complex128)
+    x[10:13] = 2000  # plateau: the last sample is the peak
+    y, result = cm.stage(x, frames, config, 0)
+    assert [n for n, _ in result.peaks] == [12]
+    assert list(y[10:13].real) == [2000, 2000, 1000]
+    # len 1: a generator rests 1 - 0 + 32 samples, four of them
+    x[:] = 0
+    x[100:300:6] = 2000
+    y, result = cm.stage(x, frames, config, 0)
+    taken = [n for n, _ in result.peaks]
+    skipped = [n for n, _ in result.skipped]
+    assert taken[:4] == [100, 106, 112, 118] and skipped[0] == 124
+    assert 136 in taken  # 100 + 33 is free again at 136, the next peak after 133
+    assert set(taken) | set(skipped) == set(range(100, 300, 6))
+
+
+def test_cfr_settings_follow_each_antenna_marker(tmp_path):
+    import cfr_model as cm
+    later = [(1, {"cfr_pulse_len": 1, "cfr_thresh": [5000, 0x7FFF]})]
+    config = cfr_config(tmp_path, [0.5, 1.0, 0.5], 6000, later, delays=(0, 63, 0, 63))
+    lo = tm.FRAME_DAC - 100
+    frames = cm.marker_frames(config, 1, lo, 300)
+    assert frames[100 + 62] == 0 and frames[100 + 63] == 1
+    assert cm.marker_frames(config, 0, lo, 300)[100] == 1
+    # a peak one sample before antenna 1's marker keeps the old threshold and
+    # its whole three-tap pulse, even the tap past the marker
+    x = np.zeros(300, dtype=np.complex128)
+    x[100 + 62] = 8000
+    y, result = cm.stage(x, frames, config, 0)
+    assert [n for n, _ in result.peaks] == [162]
+    assert list(y[161:164].real) == [-1000, 6000, -1000]
