@@ -289,7 +289,11 @@ symbol counts as the whole capture, a stale sample in one piece must fail
 it, and a run without its end marker must fail. The window test computes
 the first symbol of a frame after a table change by hand, old falling
 window and new rising one. The accuracy limits must match
-``error_budget.py``.
+``error_budget.py``. The peak-cancellation model is checked by hand on one
+real and one complex peak, a plateau, a generator held for its rest time and
+a peak one sample before a delayed antenna's marker, and the switch check
+must pass a synthetic capture made by that model and fail one whose delayed
+antennas switch at antenna 0's marker.
 
 Test plan
 ---------

@@ -781,3 +781,41 @@ def test_cfr_settings_follow_each_antenna_marker(tmp_path):
     y, result = cm.stage(x, frames, config, 0)
     assert [n for n, _ in result.peaks] == [162]
     assert list(y[161:164].real) == [-1000, 6000, -1000]
+
+
+def cfr_switch_capture(tmp_path, seed, switch_with_antenna_zero=False):
+    import cfr_model as cm
+    pulse_old = [0, 0] * tm.PULSE_TAPS
+    pulse_new = [0, 0] * tm.PULSE_TAPS
+    for k in range(31):
+        pulse_old[2 * k] = int(round(16384 * np.sinc(0.3 * (k - 15)) * np.hanning(33)[k + 1]))
+    for k in range(15):
+        pulse_new[2 * k] = int(round(16384 * np.sinc(0.2 * (k - 7)) * np.hanning(17)[k + 1]))
+    first = settings(cfr_bypass=0, cfr_thresh=[2600, 2900], cfr_pulse_len=31,
+                     cfr_pulse=pulse_old, ant_delay=[0, 63, 0, 63])
+    later = {"cfr_thresh": [2400, 2800], "cfr_pulse_len": 15, "cfr_pulse": pulse_new}
+    start = tm.FRAME_DAC - 6000
+    end = tm.FRAME_DAC + 6000
+    directory = str(tmp_path)
+    model, refs = sc.build(directory, [(0, first), (1, later)], start, end, seed=seed)
+    config = tm.parse_config(os.path.join(directory, "config.txt"))
+    dut = np.zeros_like(refs)
+    for ant in range(tm.N_ANT):
+        frames = cm.marker_frames(config, 0 if switch_with_antenna_zero else ant, start,
+                                  end - start)
+        live = refs[ant] != 0
+        out, _ = cm.cancel(cm.quantize_port(refs[ant]), frames, config)
+        dut[ant] = np.where(live, out, 0)
+    sc.write_dac(os.path.join(directory, "dac.txt"), config, start, dut)
+
+
+def test_cfr_switch_check(tmp_path, capsys):
+    import check_cfr_switch
+    cfr_switch_capture(tmp_path / "good", 22)
+    code, out = run_check(check_cfr_switch, tmp_path / "good", capsys)
+    assert code == 0 and "RESULT: PASS" in out, out
+    cfr_switch_capture(tmp_path / "early", 22, switch_with_antenna_zero=True)
+    code, out = run_check(check_cfr_switch, tmp_path / "early", capsys)
+    assert code == 1 and "antenna 0:" not in out and "antenna 2:" not in out
+    assert "antenna 1: " in out or "antenna 3: " in out
+    assert "differ from the model" in out
