@@ -10,6 +10,7 @@ from check_accuracy import plan_names
 
 FILES = ("config.txt", "symbols.txt", "dac.txt")
 SIM_EXIT = "simulation_exit"
+MAX_PRINTED = 200
 
 
 class StreamState:
@@ -35,27 +36,26 @@ def parse_ready(path):
     return k, lo, hi, own_lo, own_hi
 
 
-def slot_of(config, cycle, upward):
-    """First DAC slot at or after (upward) or before the cycle."""
-    offset = cycle - config.base
-    if upward:
-        return -(-offset // tm.CYC_PER_DAC)
-    return offset // tm.CYC_PER_DAC
+def slot_of(config, cycle):
+    """First DAC slot at or after the cycle."""
+    return -(-(cycle - config.base) // tm.CYC_PER_DAC)
 
 
 def check_piece(state, folder, k, own_lo, own_hi):
     capture = tm.Capture(folder)
     config = capture.config
     sc.require_bypass(config)
-    model = tm.Model(config, capture.symbols, capture.n_frames)
+    # a piece may list symbols that start after its last sample
+    listed = [(e.dac_start - config.base) // tm.FRAME_CYC + 1 for e in capture.symbols]
+    model = tm.Model(config, capture.symbols, max([capture.n_frames] + listed))
     state.cover.update(plan_names(tm.cover_points(model)))
     failures = ["piece %d: %s" % (k, p) for p in model.problems]
     for car, ant, slot in model.missing_in(capture.first_slot, capture.end_slot):
         failures.append("piece %d: carrier %d antenna %d frame %d subframe %d symbol %d is "
                         "transmitted but not listed"
                         % (k, car, ant, slot.frame, slot.subframe, slot.symbol))
-    lo_slot = slot_of(config, own_lo, True)
-    hi_slot = slot_of(config, own_hi, True)
+    lo_slot = slot_of(config, own_lo)
+    hi_slot = slot_of(config, own_hi)
     if k == 0:
         lo_slot = max(lo_slot, capture.first_slot)
     if lo_slot < capture.first_slot or hi_slot > capture.end_slot:
@@ -180,8 +180,10 @@ def main(argv=None):
     summary(state, cycles)
     for name in sorted(state.cover):
         print("COVER %s" % name)
-    for line in state.failures:
+    for line in state.failures[:MAX_PRINTED]:
         print("FAIL: %s" % line)
+    if len(state.failures) > MAX_PRINTED:
+        print("FAIL: %d more problems not printed" % (len(state.failures) - MAX_PRINTED))
     if state.failures:
         print("RESULT: FAIL %d problems" % len(state.failures))
         return 1
