@@ -94,6 +94,9 @@ def take_piece(state, stream, k):
         failures = check_piece(state, folder, k, own_lo, own_hi)
     except (tm.ModelError, OSError) as error:
         failures = ["piece %d: %s" % (k, error)]
+    except Exception as error:
+        # keep going so that later pieces are still removed and disk use stays bounded
+        failures = ["piece %d: checker error %s: %s" % (k, type(error).__name__, error)]
     seconds = time.time() - start
     state.seconds += seconds
     state.failures += failures
