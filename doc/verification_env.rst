@@ -203,8 +203,9 @@ Runs are listed in ``dv/top/tb_top.tests``, one a line as
 ``name seed +plusargs @post=SCRIPT @stream=SCRIPT``. The runner calls the
 ``@post`` script on the run folder after a passing simulation, and starts the
 ``@stream`` script on it before the simulation, then waits for its verdict.
-A run passes only if the simulation and every script named pass. ADVANCE is at ADVANCE_MAX, so the
-first frame starts LOOKAHEAD + L_OUT + TIMER_LEAD cycles after the lock, and
+A run passes only if the simulation and every script named pass.
+
+ADVANCE is at ADVANCE_MAX, so the first frame starts LOOKAHEAD + L_OUT + TIMER_LEAD cycles after the lock, and
 the lock comes 400 cycles after programming ends. Unless a test says
 otherwise, both carriers have 100 RBs, FDD, normal CP, W = 0, CFR bypassed,
 antenna delays 0 and a ring of 64 entries, and the descriptors cover the
@@ -279,9 +280,10 @@ Test                Stimulus
                     (carrier 0 from a 32-tap raised cosine to a 64-tap linear
                     ramp, carrier 1 from a 64-tap linear ramp to a 16-tap
                     raised cosine), accuracy check
-``cfr_switch``      the same frames with CFR on at about 5 dB above the RMS,
-                    delays 0, 63, 0 and 63, thresholds, pulse (63 to 31 taps)
-                    and length changed at the first frame boundary, checked
+``cfr_switch``      the same frames with CFR on, thresholds about 7 dB above
+                    the RMS (stage 1 above stage 0, so it sees few peaks),
+                    delays 0, 63, 0 and 63, thresholds, pulse and length (63
+                    to 31 taps) changed at the first frame boundary, checked
                     sample by sample against the peak-cancellation model
 ==================  =========================================================
 
