@@ -12,5 +12,7 @@ package tba_env_pkg;
   `include "tba_scoreboard.sv"
   `include "tba_capture.sv"
   `include "tba_env.sv"
+  typedef class tba_timing_tests;
   `include "tba_tests.sv"
+  `include "tba_tests_timing.sv"
 endpackage

@@ -182,6 +182,11 @@ class tba_tests;
         frames(cfg);
         return;
       end
+      "full_load": begin
+        tba_timing_tests timing = new(env, this);
+        timing.full_load(cfg);
+        return;
+      end
       "ring_abort": begin
         ring_abort(cfg);
         return;
@@ -296,6 +301,7 @@ class tba_tests;
     bit [1:0]  resp;
     bit [31:0] v;
     int        earlier[13];
+    int        offset;
     tba_cfg    cfg2;
     cfg.car_en = '{1, 1};
     length = cycles(400000);
@@ -305,7 +311,11 @@ class tba_tests;
     while (env.bus.busy) @(negedge env.ctl.clk);
     env.bus.write(tba_pkg::REG_CTRL, 32'h2, resp, r);
     $display("[test] relock in cycle %0d with %0d reads in flight", r, env.ddr.reads_open);
-    env.pulse.shift_next(r + 30000);
+    // +relock_offset=N keeps the old pulse train, moved by N cycles, for the new lock
+    p = r + 30000;
+    if ($value$plusargs("relock_offset=%d", offset))
+      p = p1 + ((p - p1 + tba_pkg::FRAME_CYC - 1) / tba_pkg::FRAME_CYC) * tba_pkg::FRAME_CYC + offset;
+    env.pulse.shift_next(p);
 
     // the first lock up to the relock, then silence until the new lock
     env.model.horizon = r;
@@ -329,7 +339,6 @@ class tba_tests;
     cfg2.cp_mask[0] = 10'b00_0000_0010;
     env.sw.write_config(cfg2);
     env.sw.commit();
-    p = r + 30000;
     if (env.ctl.cycle + 400 > p) env.error("programming after the relock ran past the new pulse");
     env.plan(cfg2, p, p + length);
     for (int c = 0; c < 2; c++) begin
