@@ -54,10 +54,10 @@ test-verilator:
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
-# 20-FRAME TIMING (about 98 million cycles, before a release)
+# 20-FRAME TIMING (two runs of about 98 million cycles and two relock runs, before a release)
 timing20:
 	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
-	    --list release --timeout 7200 --out $(BUILD)/release tb_top
+	    --list release --jobs $(NPROC) --timeout 7200 --out $(BUILD)/release tb_top
 
 # COVERAGE (Verilator line and branch points of the RTL, merged over every run)
 coverage:

@@ -33,6 +33,9 @@ def discover(filters, list_name="tests"):
                     raise SystemExit(f"{tests_file}: line needs a name and a seed: {line}")
                 name, seed, rest = words[0], words[1], words[2:]
                 post = [w[len("@post="):] for w in rest if w.startswith("@post=")]
+                unknown = [w for w in rest if w.startswith("@") and not w.startswith("@post=")]
+                if unknown:
+                    raise SystemExit(f"{tests_file}: unknown word {unknown[0]} in: {line}")
                 plusargs = [w for w in rest if not w.startswith("@")]
                 entries.append((name, int(seed), plusargs, post[0] if post else None))
         else:
