@@ -229,6 +229,8 @@ Test                Stimulus
 ``relock``          ``CTRL.RELOCK`` in mid-traffic, rings enabled again once
                     the flush is over, new settings, lock at a new pulse,
                     silence between the locks, accuracy check
+                    (``+relock_offset=N`` locks again to the old train moved
+                    by N cycles, at the first pulse after the flush)
 ``ring_abort``      carrier 1's ring aborted with reads in flight, idle
                     state, ``RING1_IDLE`` and ``o_irq``, ring 0 still running,
                     restart 100,000 cycles later, antenna 1 showing carrier 1
@@ -254,8 +256,10 @@ Test                Stimulus
                     stall, carrier 1's doorbell in its deadline cycle and
                     carrier 0's a few cycles before, no grid late, accuracy
                     check
-``frames20``        +frames=N frames (20 by default) at full load, checked on
-                    the fly, below
+``frames20``        +frames=N frames (20 by default) of a TDD pattern with
+                    DwPTS changes, checked on the fly, below
+``full_load``       +frames=N frames (20 by default) of FDD with all eight
+                    streams sending every symbol, below
 ==================  =========================================================
 
 The meter checks compute every expected value from the samples the monitor
@@ -282,29 +286,63 @@ same ranges.
 Timing over 20 frames
 ~~~~~~~~~~~~~~~~~~~~~
 
-The timing target is measured by ``frames20``: 20 frames at full load on both
-carriers and all antennas, with the DDR model's random latency of 20 to 983
-cycles and its back-pressure. The subframe pattern is S, S, U, D, S, D, D, S,
-U, D, with extended CP on carrier 0 in subframe 7 and on carrier 1 in
-subframes 0, 3 and 4, and W = 0. Antenna 0 carries carrier 0 alone and antenna
-1 carrier 1 alone (the other gain is zero, and the IFFT still runs all eight
-streams). Each frame moves both DwPTS lengths 1,100 Ts further, so the gate
-end cuts a different symbol in every frame.
+The timing target asks that every symbol reach the DAC port at its
+programmed cycle with zero error over 20 frames at full load, while AXI reads
+take up to 983 cycles (2 us). Two release runs measure it, and each is checked
+while it runs.
 
-A symbol start is exact where the symbol follows a gap of its antenna: the
-sample four cycles earlier must be zero and the first sample non-zero. The
-same holds at each gate end. Every other sample outside the gates must be
-zero, every symbol must carry energy, and the missing, late, invalid
-descriptor, grid-late, bus-error, late-symbol and pulse-error counters must
-all end at zero, with every descriptor's status done. A symbol inside a run
-of symbols is not observed sample by sample, so a shift of that symbol alone
-is caught only by the energy check and the counters. The shorter runs check
-every sample position against the double-precision model.
+``full_load`` is the full-load run. Its settings are:
 
-The run is about 98.4 million cycles and is listed in
-``dv/top/tb_top.release``, in the same format as ``tb_top.tests``, so CI does
-not pick it up. ``frames_short`` runs the same test for 1.2 million cycles in
-CI.
+- FDD, both carriers at 100 RBs with NCO offsets of -9.6 and +9.6 MHz,
+- every carrier gain on every antenna drawn from 0x5000 to 0x8000, so all
+  eight streams send every symbol,
+- CFR bypassed,
+- a raised-cosine window of random W from 1 to 64 on each carrier,
+- random antenna delays from 0 to 63,
+- random CP masks, drawn again for every frame and committed in the frame
+  before, with subframes 0 and 1 of the first frame of opposite CP type on
+  each carrier,
+- the DDR model's random latency of 20 to 983 cycles and its back-pressure on
+  ARREADY, AWREADY, WREADY, RVALID and BVALID.
+
+Each descriptor is posted and its doorbell rung at a random time before its
+deadline: a quarter of them 1,500 to 6,000 cycles before it and the rest up to
+one million cycles before it, no earlier than the descriptor before them on
+the ring. A doorbell after its deadline, a transmitted symbol without a
+descriptor, or any non-zero missing, late, invalid descriptor, grid-late,
+bus-error, late-symbol or pulse-error counter fails the run. The test prints
+the symbols each stream sent and the least doorbell lead.
+
+``frames20`` keeps the TDD pattern S, S, U, D, S, D, D, S, U, D, with
+extended CP on carrier 0 in subframe 7 and on carrier 1 in subframes 0, 3 and
+4, and W = 0. Antenna 0 carries carrier 0 alone and antenna 1 carrier 1 alone
+(the other gain is zero, and the IFFT still runs all eight streams). Each
+frame moves both DwPTS lengths 1,100 Ts further, so the gate end cuts a
+different symbol in every frame. Its counters must end at zero as well.
+
+Both runs are checked on the fly by the scoreboard, which places every
+symbol edge that follows or precedes a gap to the cycle, requires exact
+zeros outside the gates and energy inside them. A symbol inside a run of
+symbols is not compared sample by sample there, so a shift of that symbol
+alone is caught only by the energy check and the counters.
+
+``full_load_short`` runs ``full_load`` for 700,000 cycles from the lock in CI
+(634,000 cycles past the first frame start, 16 symbols on each of the eight
+streams, with both CP changes). A run of at most two million cycles keeps
+every sample and writes the capture, so the accuracy check compares every
+sample of every stream with the double-precision model, and one sample early,
+late, repeated or stale in any symbol fails it.
+
+The two relock runs of the release list lock again to the old pulse train
+(``relock_same_phase``) and to that train moved by one cycle
+(``relock_one_off``). Their new lock comes one frame after the first, so each
+run is about 5.3 million cycles, and the second lock is checked by the
+accuracy check.
+
+Release runs are listed in ``dv/top/tb_top.release``, in the same format as
+``tb_top.tests``, so CI does not pick them up. ``make timing20`` runs all
+four, ``NPROC`` at a time. ``frames_short`` runs ``frames20`` for 1.2 million
+cycles in CI.
 
 ``+cycles=N`` changes the length of a run, counted from the locking pulse.
 A few tests take a setting from the command line as well:
@@ -321,5 +359,6 @@ A few tests take a setting from the command line as well:
 The ``reconfig``, ``win_change`` and ``delay_change`` runs need a frame
 boundary, which comes no earlier than 4,981,277 cycles after the lock, so
 each takes 5.2 to 5.6 million cycles and 50 to 95 s in the simulator. The
-others take 10 to 40 s each when run alone. The 20-frame run takes about
+others take 10 to 40 s each when run alone. The two relock runs of the
+release list take about a minute each, and each 20-frame run about
 16 minutes.
