@@ -257,7 +257,7 @@ Test                Stimulus
                     carrier 0's a few cycles before, no grid late, accuracy
                     check
 ``frames20``        +frames=N frames (20 by default) of a TDD pattern with
-                    DwPTS changes, checked on the fly, below
+                    DwPTS changes, checked in pieces, below
 ``full_load``       +frames=N frames (20 by default) of FDD with all eight
                     streams sending every symbol, below
 ==================  =========================================================
@@ -320,11 +320,14 @@ extended CP on carrier 0 in subframe 7 and on carrier 1 in subframes 0, 3 and
 frame moves both DwPTS lengths 1,100 Ts further, so the gate end cuts a
 different symbol in every frame. Its counters must end at zero as well.
 
-Both runs are checked on the fly by the scoreboard, which places every
-symbol edge that follows or precedes a gap to the cycle, requires exact
-zeros outside the gates and energy inside them. A symbol inside a run of
-symbols is not compared sample by sample there, so a shift of that symbol
-alone is caught only by the energy check and the counters.
+Both runs call ``tba_env.stream_check``, which hands the samples to the
+stream checker (``dv/model/check_stream.py``, run list word ``@stream=``) in
+overlapping pieces of one million cycles while the scoreboard checks the same
+pieces. Every symbol of every stream is thus compared sample by sample with
+the double-precision model under the per-symbol and per-sample bounds, so a
+symbol that starts one sample early or late, or one repeated or stale sample,
+fails the run wherever it lies. The checker prints the cycles run, the
+symbols checked per stream and the worst symbol per antenna.
 
 ``full_load_short`` runs ``full_load`` for 700,000 cycles from the lock in CI
 (634,000 cycles past the first frame start, 16 symbols on each of the eight
@@ -342,7 +345,7 @@ accuracy check.
 Release runs are listed in ``dv/top/tb_top.release``, in the same format as
 ``tb_top.tests``, so CI does not pick them up. ``make timing20`` runs all
 four, ``NPROC`` at a time. ``frames_short`` runs ``frames20`` for 1.2 million
-cycles in CI.
+cycles in CI, with the stream checker as well.
 
 ``+cycles=N`` changes the length of a run, counted from the locking pulse.
 A few tests take a setting from the command line as well:

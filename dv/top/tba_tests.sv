@@ -491,7 +491,7 @@ class tba_tests;
 
   // TIMING OVER MANY FRAMES
   // Full load on both carriers and all antennas for +frames=N frames (20 by
-  // default), checked while it runs. Subframes alternate so that many symbols
+  // default), checked piece by piece by the stream checker while it runs. Subframes alternate so that many symbols
   // follow a gap or end before one, where their first and last samples are
   // exact, and each frame moves the DwPTS end to cut a different symbol.
   // Antenna 0 carries carrier 0 alone and antenna 1 carrier 1 alone.
@@ -548,7 +548,7 @@ class tba_tests;
         env.sw.commit();
       end
     join_none
-    env.check_on_the_fly(p, p + length);
+    env.stream_check(p + length);
     env.wait_until(p + length);
 
     // the target asks for no missing, late or zeroed symbol at all

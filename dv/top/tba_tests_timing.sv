@@ -82,7 +82,7 @@ class tba_timing_tests;
   // send every symbol. CFR is bypassed, both carriers window with their own W,
   // antenna delays are random and every frame draws new CP masks. Runs up to
   // two million cycles keep every sample and write one capture at the end,
-  // longer ones are checked while they run.
+  // longer ones hand their samples to the stream checker in pieces.
   task full_load(tba_cfg cfg);
     int     n_frames = 20;
     longint p;
@@ -142,7 +142,7 @@ class tba_timing_tests;
     join_none
 
     // checks
-    if (on_the_fly) env.check_on_the_fly(p, p + length);
+    if (on_the_fly) env.stream_check(p + length);
     env.wait_until(p + length);
     for (int c = 0; c < 2; c++) env.model.match(env.all_descs(c), c);
     for (int i = 0; i < 7; i++)
