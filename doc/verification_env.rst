@@ -331,10 +331,10 @@ symbols checked per stream and the worst symbol per antenna.
 
 ``full_load_short`` runs ``full_load`` for 700,000 cycles from the lock in CI
 (634,000 cycles past the first frame start, 16 symbols on each of the eight
-streams, with both CP changes). A run of at most two million cycles keeps
-every sample and writes the capture, so the accuracy check compares every
-sample of every stream with the double-precision model, and one sample early,
-late, repeated or stale in any symbol fails it.
+streams, with a change of CP type on each carrier). A run of at most two
+million cycles keeps every sample and writes the capture, so the accuracy
+check compares every sample of every stream with the double-precision model,
+and one sample early, late, repeated or stale in any symbol fails it.
 
 The two relock runs of the release list lock again to the old pulse train
 (``relock_same_phase``) and to that train moved by one cycle
