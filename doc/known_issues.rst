@@ -16,6 +16,23 @@ feature not yet built, with its reason.
        starts in the run). Symbols inside a contiguous run are checked by
        exact zeros outside the gates, energy inside them and the counters, so
        a shift of one such symbol by a few cycles would go unseen there.
+   * - ``win_change`` and ``win_table`` fail until the window switch change
+     - The checks follow the window switch rule of the merged design: the
+       first symbol of a new frame applies the old frame's falling window to
+       its predecessor's suffix, and the old frame's last symbol stays on the
+       old table. The current ``tba_cpw`` applies the new table to both
+       windows from sample 0 of the frame, so the first symbol of frame 1
+       misses its per-symbol floor by about 40 dB (errors up to 4,500 LSB).
+       Checked against the current rule, both captures pass at 69.6 dB.
+   * - ``cfr_switch`` fails until the CFR switch change
+     - The check follows the switch rule of the merged design: each stage of
+       each antenna takes threshold, bypass, pulse and length at its own
+       frame marker, and a peak takes its whole pulse from the settings in
+       force at its own sample. On the current ``tba_cfr`` the samples up to
+       40 before the frame start of antennas 0, 2 and 3 differ from the
+       model by up to 490 LSB, where pulses of peaks just before the
+       boundary reach past it. Away from the boundary the largest difference
+       is 4.5 LSB.
    * - ``tba_cpw`` hold at the unit layout
      - ``make pnr-tba_cpw`` misses hold after two attempts: best figures
        -169.3 ps at the slow corner and -86.5 ps at the fast corner. The
