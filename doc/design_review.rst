@@ -97,8 +97,9 @@ covers it. A row whose covering test does not exist yet says so.
      - ADVANCE may start the first frame about 70,000 cycles after the lock.
        CI runs tests of about a million cycles. The 20-frame run is its own
        make target, run before release.
-     - ``make timing20`` (``tb_top:frames20``, 98 million cycles) and the
-       short CI run ``tb_top:frames_short``
+     - ``make timing20`` (``tb_top:full_load20`` and ``tb_top:frames20``,
+       98 million cycles each) and the short CI runs
+       ``tb_top:full_load_short`` and ``tb_top:frames_short``
    * - R9
      - The pool was sized from aligned carriers (80 pages) plus margin, but
        carriers offset by 5,100 to 11,300 cycles with grids at their

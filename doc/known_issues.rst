@@ -10,12 +10,6 @@ feature not yet built, with its reason.
 
    * - Item
      - Reason
-   * - 20-frame timing run, partial observation
-     - ``make timing20`` passes over 20 frames, but a symbol's first sample
-       can be checked to the cycle only where it follows a gap (495 such
-       starts in the run). Symbols inside a contiguous run are checked by
-       exact zeros outside the gates, energy inside them and the counters, so
-       a shift of one such symbol by a few cycles would go unseen there.
    * - ``win_change`` and ``win_table`` fail until the window switch change
      - The checks follow the window switch rule of the merged design: the
        first symbol of a new frame applies the old frame's falling window to
@@ -74,8 +68,10 @@ feature not yet built, with its reason.
        multiplier and adder-tree structure of ``tba_duc_hb1`` with another
        number of taps instead of sharing one parameterized kernel.
    * - Cover bins not reached
-     - Four of the 65 bins of the test plan are not hit: a late symbol at the
-       top level, read-data back-pressure, and relock to a pulse in the same
-       phase or one cycle off the old train. ``dv/cover_unmet.txt`` gives the
-       reason for each, and ``make coverage`` lists them.
+     - Two of the 65 bins of the test plan are not hit: a late symbol at the
+       top level and read-data back-pressure. Relock to a pulse in the same
+       phase or one cycle off the old train is hit only by the release runs
+       of ``make timing20``, which ``make coverage`` does not read.
+       ``dv/cover_unmet.txt`` gives the reason for each, and ``make coverage``
+       lists all four.
 

@@ -486,9 +486,9 @@ Targets
        grids, 100 RBs on both carriers, both CP types, CFR bypassed
      - ``make test``
    * - timing, zero error over 20 frames
-     - the scoreboard (first sample of every symbol at its programmed cycle)
-       at full load with AXI latency up to 2 us, and the symbol-list check of
-       the capture scripts
+     - the stream checker on every sample of every symbol of every stream,
+       at full load (FDD) and in a TDD pattern with AXI latency up to 2 us,
+       with the scoreboard and the event counters
      - ``make test`` for the short runs, the 20-frame target before a release
    * - storage, at most 1.1 Mbit
      - memory bits plus flip-flops of the synthesized design

@@ -368,6 +368,21 @@ The two relock runs of the release list lock again to the old pulse train
 run is about 5.3 million cycles, and the second lock is checked by the
 accuracy check.
 
+The release runs gave these figures. Symbols are counted per stream, that
+is per carrier on each of the four antennas, and the SNR is that of the
+worst symbol over all four antennas. Every error counter ended at zero in
+both 20-frame runs, and every descriptor status word read done.
+
+=====================  ===========  ====================  ================
+Run                    Cycles       Symbols per stream    Worst symbol
+                       simulated    (carrier 0, 1)
+=====================  ===========  ====================  ================
+``full_load20``        98,411,019   2,607 and 2,603       68.70 dB
+``frames20``           98,410,765   1,781 and 1,723       66.66 dB
+``relock_same_phase``  5,315,869    10 and 10             70.10 dB
+``relock_one_off``     5,315,885    10 and 10             70.09 dB
+=====================  ===========  ====================  ================
+
 Release runs are listed in ``dv/top/tb_top.release``, in the same format as
 ``tb_top.tests``, so CI does not pick them up. ``make timing20`` runs all
 four, ``NPROC`` at a time. ``frames_short`` runs ``frames20`` for 1.2 million

@@ -321,6 +321,7 @@ class tba_tests;
     if ($value$plusargs("relock_offset=%d", offset))
       p = p1 + ((p - p1 + tba_pkg::FRAME_CYC - 1) / tba_pkg::FRAME_CYC) * tba_pkg::FRAME_CYC + offset;
     env.pulse.shift_next(p);
+    $display("[test] new lock pulse at %0d, %0d cycles after the first", p, p - p1);
 
     // the first lock up to the relock, then silence until the new lock
     env.model.horizon = r;

@@ -69,8 +69,9 @@ It runs, in order:
 | `make formal` | SymbiYosys proofs of the page allocator and of the scheduler's progress |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 
-Before a release, `make timing20` runs the 20-frame timing test, `make synth`
-synthesizes the whole design and reports its storage, and `make pnr`,
+Before a release, `make timing20` runs the two 20-frame timing runs and two
+relock runs, `make synth` synthesizes the whole design and reports its
+storage, and `make pnr`,
 `make equiv` and `make gatesim` lay out every unit, prove each routed netlist
 equal to its RTL and run the synthesized top from an unknown state. Layout
 runs unit by unit at full size from `syn/config.mk` and `syn/tba.sdc`.
@@ -85,7 +86,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 |---|---|---|
 | Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.1 to 70.2 dB per antenna (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
 | CFR at an 8 dB threshold | PAPR at 1e-4 8.03 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.40 % per carrier (at most 5 %) | `make test` (`tb_top:cfr_papr`) |
-| Timing over 20 frames at full load, read latency random up to 2 us | 98,410,765 cycles, every checked first sample at its programmed cycle (495 starts after gaps, 376 ends before gaps), 0 errors, all error counters 0 | `make timing20` |
+| Timing over 20 frames at full load, read latency random up to 2 us | FDD with all eight streams sending: 98,410,077 cycles from the lock, 2,607 and 2,603 symbols per stream on carriers 0 and 1, every sample within its bounds, worst symbol 68.70 dB, all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, all error counters 0 | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
 | Storage | 1,071,720 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis of the whole design at the slow corner | 260,406 cells, +1 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Unit layouts at both corners | 11 of 12 units meet setup and hold; `tba_cpw` misses hold (see known issues) | `make pnr` |
