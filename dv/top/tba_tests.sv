@@ -182,6 +182,11 @@ class tba_tests;
         frames(cfg);
         return;
       end
+      "full_load": begin
+        tba_timing_tests timing = new(env, this);
+        timing.full_load(cfg);
+        return;
+      end
       "ring_abort": begin
         ring_abort(cfg);
         return;
@@ -301,6 +306,7 @@ class tba_tests;
     bit [1:0]  resp;
     bit [31:0] v;
     int        earlier[13];
+    int        offset;
     tba_cfg    cfg2;
     cfg.car_en = '{1, 1};
     length = cycles(400000);
@@ -310,7 +316,12 @@ class tba_tests;
     while (env.bus.busy) @(negedge env.ctl.clk);
     env.bus.write(tba_pkg::REG_CTRL, 32'h2, resp, r);
     $display("[test] relock in cycle %0d with %0d reads in flight", r, env.ddr.reads_open);
-    env.pulse.shift_next(r + 30000);
+    // +relock_offset=N keeps the old pulse train, moved by N cycles, for the new lock
+    p = r + 30000;
+    if ($value$plusargs("relock_offset=%d", offset))
+      p = p1 + ((p - p1 + tba_pkg::FRAME_CYC - 1) / tba_pkg::FRAME_CYC) * tba_pkg::FRAME_CYC + offset;
+    env.pulse.shift_next(p);
+    $display("[test] new lock pulse at %0d, %0d cycles after the first", p, p - p1);
 
     // the first lock up to the relock, then silence until the new lock
     env.model.horizon = r;
@@ -334,7 +345,6 @@ class tba_tests;
     cfg2.cp_mask[0] = 10'b00_0000_0010;
     env.sw.write_config(cfg2);
     env.sw.commit();
-    p = r + 30000;
     if (env.ctl.cycle + 400 > p) env.error("programming after the relock ran past the new pulse");
     env.plan(cfg2, p, p + length);
     for (int c = 0; c < 2; c++) begin
@@ -482,7 +492,7 @@ class tba_tests;
 
   // TIMING OVER MANY FRAMES
   // Full load on both carriers and all antennas for +frames=N frames (20 by
-  // default), checked while it runs. Subframes alternate so that many symbols
+  // default), checked piece by piece by the stream checker while it runs. Subframes alternate so that many symbols
   // follow a gap or end before one, where their first and last samples are
   // exact, and each frame moves the DwPTS end to cut a different symbol.
   // Antenna 0 carries carrier 0 alone and antenna 1 carrier 1 alone.
@@ -539,7 +549,7 @@ class tba_tests;
         env.sw.commit();
       end
     join_none
-    env.check_on_the_fly(p, p + length);
+    env.stream_check(p + length);
     env.wait_until(p + length);
 
     // the target asks for no missing, late or zeroed symbol at all
