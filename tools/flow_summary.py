@@ -10,6 +10,10 @@ NOTE = re.compile(
 PATH = re.compile(r"^Path from (\S+) to (\S+): .* slack (-?[\d.]+)$")
 CORNER = re.compile(r"^corner (\S+) setup_wns (\S+) hold_wns (\S+)$")
 VERDICT = re.compile(r"Verdict: (\S+) \(exit (\d+)\)")
+CORE = re.compile(r"IFP-0102\] Core area: +([\d.]+) um\^2")
+ROUTER = re.compile(r"DRT-0199\].*= *(\d+)")
+UNROUTED = re.compile(r"^signal_nets (\d+) unrouted (\d+)$", re.MULTILINE)
+MACRO = re.compile(r"^\s*(fakeram\w+)\s+\S+\s*\(", re.MULTILINE)
 
 
 def synthesis(unit_dir):
@@ -41,6 +45,32 @@ def layout(pnr_dir, unit):
         if match:
             corners[match.group(1)] = (float(match.group(2)), float(match.group(3)))
     return corners
+
+
+def floorplan(pnr_dir, unit):
+    """Macros, core area, router violations and unrouted nets of a routed unit."""
+    logs = pnr_dir / "logs" / "asap7" / unit / "base"
+    netlist = pnr_dir / "results" / "asap7" / unit / "base" / "6_final.v"
+    report = pnr_dir / "reports" / "asap7" / unit / "base" / "corner_report.txt"
+    figures = {}
+    if netlist.exists():
+        figures["macros"] = str(len(MACRO.findall(netlist.read_text())))
+    plan = logs / "2_1_floorplan.log"
+    if plan.exists():
+        match = CORE.search(plan.read_text())
+        if match:
+            figures["core"] = f"{float(match.group(1)):.0f}"
+    route = logs / "5_2_route.log"
+    if route.exists():
+        found = ROUTER.findall(route.read_text())
+        if found:
+            figures["violations"] = found[-1]
+    if report.exists():
+        match = UNROUTED.search(report.read_text())
+        if match:
+            figures["nets"] = match.group(1)
+            figures["unrouted"] = match.group(2)
+    return figures
 
 
 def equivalence(eq_dir):
@@ -81,6 +111,15 @@ def main():
         wc = corners.get("WC", (float("nan"), float("nan")))
         bc = corners.get("BC", (float("nan"), float("nan")))
         print(f"| {unit} | {wc[0]:.2f} | {wc[1]:.2f} | {bc[0]:.2f} | {bc[1]:.2f} | {verdict} |")
+
+    print()
+    print("| unit | macros | core um2 | router violations | signal nets | unrouted |")
+    print("|---|---|---|---|---|---|")
+    for unit in args.units:
+        figures = floorplan(flow / "pnr" / unit, unit)
+        row = [figures.get(key, "missing")
+               for key in ("macros", "core", "violations", "nets", "unrouted")]
+        print(f"| {unit} | " + " | ".join(row) + " |")
 
 
 if __name__ == "__main__":
