@@ -41,6 +41,10 @@ Setup slack, synthesis estimate, WC    +1 ps
 Clock relaxed by synthesis             no
 =====================================  =====================================
 
+These figures are from the RTL before the window and pulse tables left the
+frame bank. The top level is synthesized again once the reworked units are
+merged.
+
 Storage is the designed bits of every memory array plus every flip-flop.
 The limit is 1.1 Mbit.
 
@@ -69,79 +73,98 @@ Units (``make synth-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each unit synthesized alone at WC. The slack is the synthesis estimate of
-the latest path, which layout then repairs.
+the latest path, which layout then repairs. The rows of ``tba_cfr``,
+``tba_cpw``, ``tba_regs`` and ``tba_duc`` are from the RTL before the window
+and pulse tables left the frame bank, and are to be measured again.
 
 =========  ======  ==========  ===========  ==========  ===========================================================
 Unit       Cells   Flip-flops  Area (um2)   Slack (ps)  Latest path
 =========  ======  ==========  ===========  ==========  ===========================================================
 tba_fft    38,176  9,978       10,847       +12         ``g_stage[1].g_twiddle.u_twiddle.tw_re_r`` to ``part_ii_r``
-tba_grid   8,970   2,362       20,969       +38         ``u_comp.lane_cnt_r`` to ``u_comp.l1_sum_r``
+tba_grid   9,024   2,364       20,975       +52         ``u_comp.in_valid_r`` to ``u_rd.lower_r``
 tba_cfr    76,591  17,031      11,359       -18         ``g_stage[0].u_stage.p_ii4_r`` to ``term_i5_r``
 tba_cpw    27,004  7,273       4,485        +1          ``sample_r`` to ``u_window.u_cur_q.hi_r``
-tba_mix    22,693  4,436       3,387        +18         ``i_cfg`` to ``gprod_q_r``
+tba_mix    22,871  4,436       3,394        +11         ``i_cfg`` to ``gprod_q_r``
 tba_pool   3,673   462         30,668       +882        ``rd_en_r`` to the macros' ``ce_in``
-tba_sched  17,113  4,808       2,412        +7          ``state_r`` to ``u_handoff.u_page_table.rdata_r``
+tba_sched  17,195  4,808       2,414        +15         ``i_page_free`` to ``u_pages.list_cnt_r``
 tba_dma    12,870  3,566       1,803        0           ``i_ring_cfg`` to ``g_ring[0].u_ring.e_daddr_r``
 tba_regs   31,471  9,821       4,494        +9          ``i_rst_n`` to ``o_axil_rvalid`` (no register)
-tba_timer  2,861   796         398          0           ``a_r`` to ``b_r``
+tba_timer  2,847   796         398          +9          ``i_rst_n`` to ``frame_status_r``
 tba_duc    22,560  9,098       3,897        +4          ``g_pair[0].u_mul_i.lo_r`` to ``prod_r``
-tba_dac    5,129   1,389       694          +10         ``tag4_r`` to ``acc_r``
+tba_dac    5,258   1,389       703          +2          ``tag4_r`` to ``acc_r``
 =========  ======  ==========  ===========  ==========  ===========================================================
 
 Layout (``make pnr-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Worst slack in ps on the extracted parasitics of the routed unit. Every unit
-finished with no router violation and with wires on every signal net.
+We laid out the eight units whose RTL the table change leaves alone, each
+with ``make pnr-UNIT equiv-UNIT FLOW_CORES=2``. The figures come from
+``tools/flow_summary.py`` on the results. Slack is the worst in ps on the
+extracted parasitics of the routed unit, and cells are those of the unit's
+synthesis.
 
-=========  ======  ==========  ========  =======  ========  =======  =======
-Unit       Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Verdict
-=========  ======  ==========  ========  =======  ========  =======  =======
-tba_fft    12      27,420      +159.42   +45.04   +1061.53  +12.52   pass
-tba_grid   13      53,604      +565.06   +54.25   +1012.06  +17.93   pass
-tba_cfr    2       34,537      +69.40    +8.46    +789.31   +1.55    pass
-tba_cpw    2       24,287      +187.28   -169.31  +502.25   -86.45   fail
-tba_mix    1       24,287      +122.83   +45.49   +801.19   +15.40   pass
-tba_pool   88      78,153      +581.55   +77.91   +998.98   +20.55   pass
-tba_sched  0       6,013       +802.77   +55.74   +1137.18  +19.20   pass
-tba_dma    0       4,491       +118.04   +47.37   +587.72   +20.65   pass
-tba_regs   0       24,287      +345.49   +52.04   +587.38   +16.03   pass
-tba_timer  0       24,287      +360.08   +50.24   +588.32   +14.39   pass
-tba_duc    0       9,723       +137.45   +40.41   +822.63   +12.79   pass
-tba_dac    0       24,287      +214.93   +44.83   +1003.08  +10.88   pass
-=========  ======  ==========  ========  =======  ========  =======  =======
+=========  ======  ======  ==========  ========  =======  ========  =======  ===========
+Unit       Cells   Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Equivalence
+=========  ======  ======  ==========  ========  =======  ========  =======  ===========
+tba_fft    38,176  12      27,420      +159.42   +45.04   +1061.53  +12.52   equal
+tba_grid   9,024   13      53,604      +470.69   +50.81   +639.45   +18.96   equal
+tba_mix    22,871  1       24,287      +127.45   +42.23   +799.08   +13.60   equal
+tba_pool   3,673   88      78,153      +581.55   +77.91   +998.98   +20.55   equal
+tba_sched  17,195  0       6,017       +692.98   +49.31   +1095.85  +15.65   equal
+tba_dma    12,870  0       4,491       +118.04   +47.37   +587.72   +20.65   equal
+tba_timer  2,847   0       24,287      +425.50   +46.52   +611.01   +13.28   equal
+tba_dac    5,258   0       24,287      +431.52   +44.26   +1023.01  +15.89   equal
+=========  ======  ======  ==========  ========  =======  ========  =======  ===========
+
+All eight pass. Every unit finished with no router violation and with wires
+on every signal net, and no slack is negative at either corner.
 
 Units with several thousand port bits (``tba_regs``, ``tba_timer``,
 ``tba_dac``, ``tba_cpw``, ``tba_mix`` and ``tba_cfr``) get a fixed square die
 of 160 um (190 um for ``tba_cfr``) so that every pin has a track on the edge.
 The others are sized at 40% utilization.
 
-``tba_cpw`` misses hold on its configuration inputs. The worst path runs from
-``i_cfg[2112]`` to ``table_r[64]``. About 4,700 input bits each need some
+``tba_regs``, ``tba_cpw``, ``tba_cfr`` and ``tba_duc`` need a new layout
+once their rework is merged, because the table load changes their ports and
+storage. Their last figures, from the RTL before the change, are below.
+
+=========  ======  ==========  ========  =======  ========  =======  =======
+Unit       Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Verdict
+=========  ======  ==========  ========  =======  ========  =======  =======
+tba_cfr    2       34,537      +69.40    +8.46    +789.31   +1.55    pass
+tba_cpw    2       24,287      +187.28   -169.31  +502.25   -86.45   fail
+tba_regs   0       24,287      +345.49   +52.04   +587.38   +16.03   pass
+tba_duc    0       9,723       +137.45   +40.41   +822.63   +12.79   pass
+=========  ======  ==========  ========  =======  ========  =======  =======
+
+``tba_cpw`` missed hold on its configuration inputs. The worst path ran from
+``i_cfg[2112]`` to ``table_r[64]``. About 4,700 input bits each needed some
 200 ps of delay against a 240 ps clock tree, and hold repair stopped at its
-buffer limit after 8,136 buffers.
+buffer limit after 8,136 buffers. Those inputs were the window tables, which
+now arrive over the one-tap-per-cycle load record, so the rerun will show
+whether the miss is gone.
 
 Earlier runs used a hold uncertainty of 50 ps. Hold repair then ran out of
 buffers on ``tba_grid`` (BC hold -3.42 ps, and -17.69 ps with a 20 ps repair
 margin), ``tba_cfr`` (WC hold -285.70 ps) and ``tba_cpw`` (WC hold -207.69 ps),
 while ``tba_fft`` passed (BC hold +1.47 ps). Jitter does not act on a hold
 check, which launches and captures on the same edge, so the constraints now
-keep 10 ps there. The table above is from the constraints as they stand, with
-every unit run again.
+keep 10 ps there.
 
 Equivalence (``make equiv-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The routed netlist of each of the twelve units was proved equal to the RTL
-of that unit, with the macros compared at their pins. The synthesized
-netlist of the whole design (``make equiv-synth-tba_top``, 260,406 cells
-and 118 macros) was proved equal to the RTL as well. For ``tba_grid``,
-``tba_cfr``, ``tba_cpw``, ``tba_sched``, ``tba_dma``, ``tba_dac`` and the
-whole design the RTL
-has reads that can pass the end of an array or constants with unknown bits,
-and the check lets such an x take any value in the netlist. A probe that
-swapped one AND gate for an OR in the routed ``tba_timer`` was found not
-equal.
+The routed netlists of the eight units above were proved equal to the RTL
+of their unit, with the macros compared at their pins. For ``tba_grid``,
+``tba_sched``, ``tba_dma`` and ``tba_dac`` the RTL has reads that can pass
+the end of an array or constants with unknown bits, and the check lets such
+an x take any value in the netlist. The routed netlists of ``tba_cfr``,
+``tba_cpw``, ``tba_regs`` and ``tba_duc`` were last proved equal before the
+table change and need the check again with their new layout. The
+synthesized netlist of the whole design (``make equiv-synth-tba_top``,
+260,406 cells and 118 macros) was proved equal to the RTL before the change
+as well. A probe that swapped one AND gate for an OR in the routed
+``tba_timer`` was found not equal.
 
 Gate level (``make gatesim``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -163,6 +186,9 @@ Not run
 ~~~~~~~
 
 - A layout of the whole design at once. Units only, as above.
+- Layout, equivalence and synthesis of ``tba_regs``, ``tba_cpw``, ``tba_cfr``
+  and ``tba_duc`` on the RTL with the table load, and of the whole design
+  after it.
 - Any other top-level test on the synthesized netlist.
 - The gate-level test on routed netlists.
 - A DRC or LVS of the GDS beyond the router's own checks.
