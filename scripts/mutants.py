@@ -115,8 +115,8 @@ def draw(count, seed, tests_by_unit):
     return table
 
 
-def read_table():
-    with open(TABLE, newline="") as handle:
+def read_table(path=TABLE):
+    with open(path, newline="") as handle:
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
@@ -171,27 +171,39 @@ depth 5
     return row["id"], "SURVIVED", "equivalence not proved"
 
 
-def run_one(row, sim_cmd, outdir):
+def find_run(tests_file, run_name):
+    """Seed, plusargs and checks (@NAME=script words) of a run list line."""
+    if not tests_file.exists():
+        return ("1", [], []) if not run_name else None
+    for line in tests_file.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if words and (not run_name or words[0] == run_name):
+            plusargs = [w for w in words[2:] if not w.startswith("@")]
+            checks = [w.split("=", 1)[1] for w in words[2:] if w.startswith("@") and "=" in w]
+            return words[1], plusargs, checks
+    return None
+
+
+def run_one(row, sim_cmd, outdir, timeout, test=None):
     workdir = outdir / row["id"]
     if workdir.exists():
         shutil.rmtree(workdir)
     workdir.mkdir(parents=True)
     if not apply(row, workdir):
         return row["id"], "GONE", "line no longer holds the text"
-    if row["test"].startswith("eqy:"):
+    test = test or row["test"]
+    if test.startswith("eqy:"):
         return prove_equivalent(row, workdir)
-    flist_name, _, run_name = row["test"].partition(":")
+    flist_name, _, run_name = test.partition(":")
     flist = pathlib.Path(flist_name)
     top = flist.stem
-    seed, plusargs = "1", []
-    tests_file = workdir / flist.with_suffix(".tests")
-    if tests_file.exists():
-        for line in tests_file.read_text().splitlines():
-            words = line.split("#", 1)[0].split()
-            if words and (not run_name or words[0] == run_name):
-                seed = words[1]
-                plusargs = [w for w in words[2:] if not w.startswith("@")]
-                break
+    found = find_run(workdir / flist.with_suffix(".tests"), run_name)
+    if found is None:
+        return row["id"], "NOTEST", f"run {run_name} is not in the run list"
+    seed, plusargs, checks = found
+    capture = workdir / "capture"
+    capture.mkdir()
+    plusargs = plusargs + [f"+capture_dir={capture}"]
     filled = sim_cmd.format(flist=str(flist), top=top, seed=seed, plusargs="{plusargs}")
     cmd = shlex.split(filled)
     index = cmd.index("{plusargs}")
@@ -200,12 +212,28 @@ def run_one(row, sim_cmd, outdir):
     with open(log, "w") as out:
         try:
             proc = subprocess.run(cmd, cwd=workdir, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=900)
+                                  timeout=timeout)
             code = proc.returncode
         except subprocess.TimeoutExpired:
             return row["id"], "TIMEOUT", "wall-clock limit, not a kill"
     text = log.read_text(errors="replace")
     if re.search(r"^\s*RESULT: PASS\b", text, re.MULTILINE) and code == 0:
+        # The run passed, so the checks of its run list line decide
+        for script in checks:
+            check_log = workdir / (pathlib.Path(script).stem + ".log")
+            with open(check_log, "w") as out:
+                try:
+                    proc = subprocess.run([sys.executable, str(workdir / script), str(capture)],
+                                          cwd=workdir, stdout=out, stderr=subprocess.STDOUT,
+                                          timeout=timeout)
+                except subprocess.TimeoutExpired:
+                    return row["id"], "TIMEOUT", f"{script} hit the wall-clock limit, not a kill"
+            check_text = check_log.read_text(errors="replace")
+            if proc.returncode != 0 and re.search(r"^RESULT: FAIL", check_text, re.MULTILINE):
+                return row["id"], "KILLED", f"{script} failed"
+            if proc.returncode != 0 or not re.search(r"^RESULT: PASS", check_text, re.MULTILINE):
+                # A crash or a missing verdict is no kill
+                return row["id"], "CHECKERR", f"{script} gave no verdict (exit {proc.returncode})"
         return row["id"], "SURVIVED", ""
     # A compile error names a source line with a lower-case "error:", while a
     # failing run reports through the testbench or an assertion
@@ -230,6 +258,12 @@ def main():
     run_cmd.add_argument("--sim-cmd", required=True)
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_cmd.add_argument("--waived", default="dv/mutants/waived.txt")
+    run_cmd.add_argument("--table", default=str(TABLE.relative_to(ROOT)),
+                         help="mutant table to run, e.g. dv/mutants/test_bugs.tsv")
+    run_cmd.add_argument("--test", dest="run_as", default=None,
+                         help="run every row against this test (FLIST:RUN) instead of its own")
+    run_cmd.add_argument("--timeout", type=int, default=900,
+                         help="wall-clock limit of one simulation or check, in seconds")
     run_cmd.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
@@ -260,7 +294,7 @@ def main():
         print(f"{len(fresh)} mutants added to {TABLE.relative_to(ROOT)}")
         return 0
 
-    rows = [r for r in read_table() if not args.ids or r["id"] in args.ids]
+    rows = [r for r in read_table(ROOT / args.table) if not args.ids or r["id"] in args.ids]
     waived = {}
     waived_path = ROOT / args.waived
     if waived_path.exists():
@@ -269,11 +303,13 @@ def main():
                 key, _, reason = line.partition(" ")
                 waived[key] = reason
     outdir = ROOT / "build" / "mutants"
+    if args.run_as:
+        outdir = outdir / re.sub(r"\W+", "_", args.run_as)
     outdir.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.sim_cmd, outdir) for row in rows
-                   if row["test"]]
+        futures = [pool.submit(run_one, row, args.sim_cmd, outdir, args.timeout, args.run_as)
+                   for row in rows if row["test"]]
         for future in concurrent.futures.as_completed(futures):
             ident, status, why = future.result()
             if status == "SURVIVED" and ident in waived:
@@ -285,7 +321,8 @@ def main():
     for ident in untested:
         print(f"{ident} NOTEST   no test named yet")
     killed = sum(1 for r in results if r[1] in ("KILLED", "WAIVED", "EQUIVALENT"))
-    failed = sum(1 for r in results if r[1] in ("SURVIVED", "TIMEOUT", "NOBUILD", "GONE"))
+    failed = sum(1 for r in results
+                 if r[1] in ("SURVIVED", "TIMEOUT", "NOBUILD", "GONE", "NOTEST", "CHECKERR"))
     failed += len(untested)
     print(f"mutants: {killed} passed, {failed} failed")
     return 1 if failed else 0
