@@ -172,15 +172,16 @@ depth 5
 
 
 def find_run(tests_file, run_name):
-    """Seed, plusargs and checks (@NAME=script words) of a run list line."""
+    """Seed, plusargs, @post checks and any other @ words of a run list line."""
     if not tests_file.exists():
-        return ("1", [], []) if not run_name else None
+        return ("1", [], [], []) if not run_name else None
     for line in tests_file.read_text().splitlines():
         words = line.split("#", 1)[0].split()
         if words and (not run_name or words[0] == run_name):
             plusargs = [w for w in words[2:] if not w.startswith("@")]
-            checks = [w.split("=", 1)[1] for w in words[2:] if w.startswith("@") and "=" in w]
-            return words[1], plusargs, checks
+            checks = [w[len("@post="):] for w in words[2:] if w.startswith("@post=")]
+            unknown = [w for w in words[2:] if w.startswith("@") and not w.startswith("@post=")]
+            return words[1], plusargs, checks, unknown
     return None
 
 
@@ -200,7 +201,10 @@ def run_one(row, sim_cmd, outdir, timeout, test=None):
     found = find_run(workdir / flist.with_suffix(".tests"), run_name)
     if found is None:
         return row["id"], "NOTEST", f"run {run_name} is not in the run list"
-    seed, plusargs, checks = found
+    seed, plusargs, checks, unknown = found
+    if unknown:
+        # A check this script cannot start would pass silently, so the row fails
+        return row["id"], "CHECKERR", "run-list word not handled here: " + " ".join(unknown)
     capture = workdir / "capture"
     capture.mkdir()
     plusargs = plusargs + [f"+capture_dir={capture}"]
