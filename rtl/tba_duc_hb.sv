@@ -86,12 +86,12 @@ module tba_duc_hb #(
   end
 
   // MULTIPLIERS
-  logic signed [SUM_W-1:0] sum_i[LEVELS+1][PAIRS]  /* verilator split_var */;
-  logic signed [SUM_W-1:0] sum_q[LEVELS+1][PAIRS]  /* verilator split_var */;
+  logic signed [SUM_W-1:0] prod_i[PAIRS];
+  logic signed [SUM_W-1:0] prod_q[PAIRS];
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_pair
-    logic signed [PROD_W-1:0] prod_i;
-    logic signed [PROD_W-1:0] prod_q;
+    logic signed [PROD_W-1:0] mul_i;
+    logic signed [PROD_W-1:0] mul_q;
 
     tba_duc_mul #(
         .DATA_W(PRE_W),
@@ -100,7 +100,7 @@ module tba_duc_hb #(
     ) u_mul_i (
         .i_clk (i_clk),
         .i_data(pre_i_r[p]),
-        .o_prod(prod_i)
+        .o_prod(mul_i)
     );
 
     tba_duc_mul #(
@@ -110,52 +110,61 @@ module tba_duc_hb #(
     ) u_mul_q (
         .i_clk (i_clk),
         .i_data(pre_q_r[p]),
-        .o_prod(prod_q)
+        .o_prod(mul_q)
     );
 
-    assign sum_i[0][p] = SUM_W'(prod_i);
-    assign sum_q[0][p] = SUM_W'(prod_q);
+    assign prod_i[p] = SUM_W'(mul_i);
+    assign prod_q[p] = SUM_W'(mul_q);
   end
 
   // ADDER TREE
   // One level per stage, pairs in order. The final addition is left to the
-  // caller's output register.
-  for (genvar l = 0; l < LEVELS; l++) begin : g_level
-    for (genvar t = 0; t < terms(l + 1); t++) begin : g_term
-      logic signed [SUM_W-1:0] next_i;
-      logic signed [SUM_W-1:0] next_q;
+  // caller's output register. Every level has its own term arrays, so no
+  // signal spans two levels.
+  for (genvar l = 0; l <= LEVELS; l++) begin : g_level
+    logic signed [SUM_W-1:0] term_i[terms(l)];
+    logic signed [SUM_W-1:0] term_q[terms(l)];
 
-      if (2 * t + 1 < terms(l)) begin : g_add
-        assign next_i = sum_i[l][2*t] + sum_i[l][2*t+1];
-        assign next_q = sum_q[l][2*t] + sum_q[l][2*t+1];
-      end else if (l == HALF_LEVEL) begin : g_round
-        assign next_i = sum_i[l][2*t] + HALF;
-        assign next_q = sum_q[l][2*t] + HALF;
-      end else begin : g_pass
-        assign next_i = sum_i[l][2*t];
-        assign next_q = sum_q[l][2*t];
-      end
+    if (l == 0) begin : g_products
+      assign term_i = prod_i;
+      assign term_q = prod_q;
+    end else begin : g_sums
+      for (genvar t = 0; t < terms(l); t++) begin : g_term
+        logic signed [SUM_W-1:0] next_i;
+        logic signed [SUM_W-1:0] next_q;
 
-      if (l == LEVELS - 1) begin : g_out
-        assign sum_i[l+1][t] = next_i;
-        assign sum_q[l+1][t] = next_q;
-      end else begin : g_reg
-        logic signed [SUM_W-1:0] level_i_r;
-        logic signed [SUM_W-1:0] level_q_r;
-
-        always_ff @(posedge i_clk) begin
-          level_i_r <= next_i;
-          level_q_r <= next_q;
+        if (2 * t + 1 < terms(l - 1)) begin : g_add
+          assign next_i = g_level[l-1].term_i[2*t] + g_level[l-1].term_i[2*t+1];
+          assign next_q = g_level[l-1].term_q[2*t] + g_level[l-1].term_q[2*t+1];
+        end else if (l - 1 == HALF_LEVEL) begin : g_round
+          assign next_i = g_level[l-1].term_i[2*t] + HALF;
+          assign next_q = g_level[l-1].term_q[2*t] + HALF;
+        end else begin : g_pass
+          assign next_i = g_level[l-1].term_i[2*t];
+          assign next_q = g_level[l-1].term_q[2*t];
         end
 
-        assign sum_i[l+1][t] = level_i_r;
-        assign sum_q[l+1][t] = level_q_r;
+        if (l == LEVELS) begin : g_out
+          assign term_i[t] = next_i;
+          assign term_q[t] = next_q;
+        end else begin : g_reg
+          logic signed [SUM_W-1:0] level_i_r;
+          logic signed [SUM_W-1:0] level_q_r;
+
+          always_ff @(posedge i_clk) begin
+            level_i_r <= next_i;
+            level_q_r <= next_q;
+          end
+
+          assign term_i[t] = level_i_r;
+          assign term_q[t] = level_q_r;
+        end
       end
     end
   end
 
-  assign o_sum_i = sum_i[LEVELS][0];
-  assign o_sum_q = sum_q[LEVELS][0];
+  assign o_sum_i = g_level[LEVELS].term_i[0];
+  assign o_sum_q = g_level[LEVELS].term_q[0];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
