@@ -72,7 +72,8 @@ The threshold is read at cycles 1 and 11 and the bank at allocation, so a
 sample sees one set of settings wherever it is in the pipeline. The old slot
 stays valid for the samples of the previous frame still in flight, which
 works because an antenna's markers are a frame apart. Bypass is chosen once
-at the input and rides with the sample as before. A lock clears the
+at the input and travels with the sample in the tags and the flag delay
+line. A lock clears the
 per-antenna seen flags, and until the next marker every sample rewrites the
 current slot with the live values.
 

@@ -73,8 +73,8 @@ table on samples after the marker. Stage 1 switches when the marker leaves
 stage 0, and antennas with different delays switch at their own frame
 starts.
 
-Before the first marker after a reset or a lock, every sample takes the
-settings as they are when it enters the stage. A bank that has never been
+Before the first marker after a reset or a lock, the stage follows the frame
+bank and the latest pulse bank as they change. A bank that has never been
 loaded acts as a pulse of zeros. ``cfr_pulse_len`` of 0 acts as 1, and
 values above 64 act as 64.
 
