@@ -8,17 +8,6 @@ SNR_TARGET_DB = 60.0
 BLOCK = 1 << 20
 
 
-def plan_names(names):
-    """Cover names of the model as the bins of dv/cover_points.txt name them."""
-    bins = set()
-    for name in names:
-        point, _, value = name.partition(" ")
-        if point == "antenna_delay" and value.isdigit() and int(value) not in (0, 63):
-            value = "1_31" if int(value) < 32 else "32_62"
-        bins.add("%s %s" % (point, value))
-    return sorted(bins)
-
-
 def measure(capture):
     """Per-antenna figures and a list of failure lines."""
     config = capture.config
@@ -28,7 +17,6 @@ def measure(capture):
             raise tm.ModelError("CFR is on from frame %d (cfr_bypass %d), the accuracy "
                                 "check needs both stages bypassed" % (first, bank.cfr_bypass))
     model = tm.Model(config, capture.symbols, capture.n_frames)
-    capture.cover = plan_names(tm.cover_points(model))
     failures += model.problems
     end = capture.end_slot
     for car, ant, slot in model.missing_in(capture.first_slot, end):
@@ -100,8 +88,6 @@ def main(argv):
         print("%-4d %10d %10d %12.2f %10.2f %12.1f %6d" % (row["ant"], row["samples"],
                                                            row["zeros"], rms, row["snr"],
                                                            row["max_error"], row["leaks"]))
-    for name in capture.cover:
-        print("COVER %s" % name)
     for line in failures:
         print("FAIL: %s" % line)
     if failures:

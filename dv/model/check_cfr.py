@@ -3,7 +3,6 @@ import sys
 import numpy as np
 
 import tba_model as tm
-from check_accuracy import plan_names
 
 PAPR_TARGET_DB = 8.5
 EVM_TARGET = 0.05
@@ -16,7 +15,6 @@ def measure(capture):
     if not any(bank.cfr_on() for _, bank in config.banks):
         raise tm.ModelError("both CFR stages are bypassed in every bank, nothing to measure")
     model = tm.Model(config, capture.symbols, capture.n_frames)
-    capture.cover = plan_names(tm.cover_points(model))
     failures += model.problems
     end = capture.end_slot
     for car, ant, slot in model.missing_in(capture.first_slot, end):
@@ -87,8 +85,6 @@ def main(argv):
     print("%-4s %4s %8s %10s" % ("ant", "car", "symbols", "EVM (%)"))
     for ant, car, symbols, figure in evm_rows:
         print("%-4d %4d %8d %10.3f" % (ant, car, symbols, 100 * figure))
-    for name in capture.cover:
-        print("COVER %s" % name)
     for line in failures:
         print("FAIL: %s" % line)
     if failures:

@@ -386,7 +386,7 @@ def test_cfr_check_on_hard_clipping(tmp_path, capsys):
     for row in evm_rows:
         assert 0.002 < row[3] < 0.02
     code, out = run_check(check_cfr, tmp_path, capsys)
-    assert code == 0 and "RESULT: PASS" in out and "COVER cfr on" in out
+    assert code == 0 and "RESULT: PASS" in out
 
 
 def test_cfr_check_refuses_bypass(tmp_path, capsys):
@@ -450,10 +450,6 @@ def test_reconfiguration_across_frame_boundary(tmp_path, capsys):
              noise_rms=10 ** (-80 / 20))
     code, out = run_check(check_accuracy, tmp_path, capsys)
     assert code == 0, out
-    for name in ("reconfig bank", "reconfig rb_count", "reconfig window_length",
-                 "antenna_delay grow", "antenna_delay shrink", "reconfig nco", "rb_count 6",
-                 "rb_count 100", "cp_type extended", "window_length 32", "window_length 64"):
-        assert "COVER " + name + "\n" in out
     capture = tm.Capture(str(tmp_path))
     model = tm.Model(capture.config, capture.symbols, capture.n_frames)
     assert model.problems == []

@@ -72,6 +72,12 @@ module tb_top;
       .o_irq          (ctl.irq)
   );
 
+  tba_bus_coverage bus_coverage (
+      .ctl (ctl),
+      .axil(axil),
+      .axi (axi)
+  );
+
   // NO TRANSFER OFFERED IN RESET
   logic rst_seen_r = 1'b0;
   always @(posedge clk) begin

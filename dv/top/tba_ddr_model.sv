@@ -43,11 +43,6 @@ class tba_ddr_model;
   longint beat_at[longint unsigned];
   bit     record_bursts;                   // keep every read burst with its AR and last-beat cycles
   tba_ddr_burst bursts[$];
-  longint max_latency;                     // AR handshake to first beat, largest seen
-  int     n_r_stalls;                      // cycles with RVALID high and RREADY low
-  int     n_rd_err[2];                     // SLVERR beats taken, by ID
-  int     n_wr_err;                        // SLVERR responses taken on B
-  int     n_reads_reset;                   // reads in flight when a reset began
 
   // state
   tba_ddr_burst    rq[4][$];  // accepted reads by ID, in order
@@ -149,10 +144,7 @@ class tba_ddr_model;
   // SAMPLE: handshakes of the cycle that ends at this edge
   function void sample();
     if (ctl.rst_n !== 1'b1) begin
-      if (!in_reset) begin
-        n_reads_reset += reads_open;
-        drop_all();
-      end
+      if (!in_reset) drop_all();
       in_reset = 1;
       reset_cycles++;
       // outputs are registered, so the first reset cycle may still show old values
@@ -183,11 +175,8 @@ class tba_ddr_model;
 
     // R
     r_took = r_shown && vif.rready;
-    if (r_shown && !vif.rready) n_r_stalls++;
     if (r_took && record_beats) beat_at[(r_cur.addr >> 4) + r_cur.beat] = ctl.cycle;
     if (r_took) begin
-      if (r_cur.beat == 0 && ctl.cycle - r_cur.accepted > max_latency) max_latency = ctl.cycle - r_cur.accepted;
-      if (rd_err.exists((r_cur.addr >> 4) + r_cur.beat) && r_cur.id < 2) n_rd_err[r_cur.id]++;
       n_r_beats++;
       r_cur.beat++;
       if (r_cur.beat == r_cur.len) begin
@@ -219,7 +208,6 @@ class tba_ddr_model;
     // B
     b_took = b_busy && vif.bready;
     if (b_took) begin
-      if (bq_resp[0] == 2'b10) n_wr_err++;
       void'(bq_id.pop_front());
       void'(bq_resp.pop_front());
       void'(bq_ready.pop_front());

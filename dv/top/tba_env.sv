@@ -13,7 +13,7 @@ class tba_env;
   bit                 full_range = 1;  // descriptors cover the carrier's whole RB range
   bit                 end_at_middle;   // RB ranges end at RB N / 2, which spans DC for odd N
   int                 n_valid_in_reset;
-  bit                 hit[string];     // cover bins the tests saw happen
+  tba_coverage        cov;
 
   function new(virtual tba_ctl_if ctl, virtual tba_axil_if axil, virtual tba_axi_if axi);
     this.ctl = ctl;
@@ -24,6 +24,8 @@ class tba_env;
     sw = new(bus, ddr, ctl);
     model = new();
     sb = new(model, mon);
+    cov = new();
+    sb.cov = cov;
     if (!$value$plusargs("capture_dir=%s", capture_dir)) capture_dir = "";
   endfunction
 
@@ -40,6 +42,7 @@ class tba_env;
       pulse.run();
       mon.run();
       watch_reset();
+      cov.watch_frames(model, ctl);
     join_none
   endtask
 
@@ -91,10 +94,7 @@ class tba_env;
     bus.idle();
     bus.busy = 0;
     if (id != tba_pkg::BLOCK_ID) error($sformatf("REG_ID read in the first cycle after reset gave %h", id));
-    else begin
-      $display("[env] REG_ID read in the first cycle after reset: %h", id);
-      hit["reset first_cycle"] = 1;
-    end
+    else $display("[env] REG_ID read in the first cycle after reset: %h", id);
   endtask
 
   task wait_until(longint cycle);
@@ -154,7 +154,7 @@ class tba_env;
       if (check_counters && i <= 6 && v[i] != exp)
         error($sformatf("counter %s is %0d, model says %0d", names[i], v[i], exp));
     end
-    if (v[7] != 0) hit["cfr generator_exhausted"] = 1;
+    cov.cg_cfr_skip.sample(v[7]);
     check_status(to);
     check_regs();
     if (samples_kept) sb.check(from, to, from <= model.frame_start(0));
@@ -193,6 +193,7 @@ class tba_env;
                   (d.visible + 20000 < to);
         if (!settled) continue;
         n++;
+        if (s != null) cov.cg_descriptor.sample(d, s);
         if (d.wr_err) begin
           if (st != 32'd0) error($sformatf("descriptor car %0d ring %0d: status %h although its write failed", c, d.ring_idx, st));
           continue;
@@ -240,91 +241,6 @@ class tba_env;
     end
   endtask
 
-  // Bin of an antenna delay value
-  static function string delay_bin(int d);
-    if (d == 0 || d == 63) return $sformatf("%0d", d);
-    return (d < 32) ? "1_31" : "32_62";
-  endfunction
-
-  // Zero symbols by the cause the model gives them
-  static function string zero_cause(string why);
-    case (why)
-      "missing descriptor": return "missing";
-      "invalid descriptor": return "invalid_desc";
-      "grid bus error": return "bus_err";
-      "grid late": return "grid_late";
-      "ring abort": return "ring_abort";
-      default: return "";
-    endcase
-  endfunction
-
-  // Cover points reached by this run, one line each. The names are those of
-  // dv/cover_points.txt.
-  function void cover_points();
-    bit seen[string] = hit;
-    for (int f = 0; f < model.banks.size(); f++) begin
-      tba_cfg b = model.banks[f];
-      if (b.tdd_word() == 0) seen["tdd fdd"] = 1;
-      foreach (b.ant_delay[a]) seen[{"antenna_delay ", delay_bin(b.ant_delay[a])}] = 1;
-      seen[b.cfr_bypass == 2'b11 ? "cfr off" : "cfr on"] = 1;
-      if (b.car_en[0] && b.car_en[1] && b.cp_mask[0] != b.cp_mask[1]) seen["cp_type carriers_differ"] = 1;
-    end
-    for (int c = 0; c < 2; c++) begin
-      for (int i = 0; i < model.syms[c].size(); i++) begin
-        tba_sym s = model.syms[c][i];
-        tba_sym prev_sym = (i > 0) ? model.syms[c][i-1] : null;
-        if (!s.tx || s.start >= model.horizon) continue;
-        seen[$sformatf("rb_count %0d", s.n_rb)] = 1;
-        seen[$sformatf("window_length %0d", s.win_len)] = 1;
-        seen[s.cp_ext ? "cp_type extended" : "cp_type normal"] = 1;
-        if (prev_sym != null && prev_sym.tx && prev_sym.cp_ext != s.cp_ext && s.win_len > 0) begin
-          seen["cp_change windowed"] = 1;
-          seen[s.cp_ext ? "cp_change normal_to_extended" : "cp_change extended_to_normal"] = 1;
-        end
-        if (model.bank(s.frame).sf_kind(s.sf) == 1)
-          seen[s.cp_ext ? $sformatf("tdd dwpts_ext_%0d", model.bank(s.frame).dwpts_ext) :
-                          $sformatf("tdd dwpts_%0d", model.bank(s.frame).dwpts_norm)] = 1;
-        if (s.gate_len < s.cp_len + 2048) seen["ramp cut"] = 1;
-        else if (s.last_tx) seen["ramp gap"] = 1;
-        if (s.why != "") begin
-          seen["zero_symbol any"] = 1;
-          if (zero_cause(s.why) != "") seen[{"zero_symbol ", zero_cause(s.why)}] = 1;
-        end
-      end
-      foreach (sw.descs[c][i]) begin
-        tba_desc d = sw.descs[c][i];
-        tba_sym  t = model.find(d);
-        if (t == null || d.visible < 0 || !d.used) continue;
-        if (d.visible == t.deadline) seen["descriptor at_deadline"] = 1;
-        if (d.visible == t.deadline + 1) seen["descriptor one_cycle_late"] = 1;
-        if (t.desc == d && t.deadline - d.visible > longint'(tba_pkg::FRAME_CYC)) seen["descriptor frame_early"] = 1;
-        if (t.desc == null && t.why == "missing descriptor" && d.exp_code == tba_pkg::DSTAT_LATE)
-          seen["zero_symbol late_desc"] = 1;
-      end
-    end
-    for (int f = 1; f < model.banks.size(); f++) begin
-      tba_cfg b = model.banks[f];
-      tba_cfg a = model.banks[f-1];
-      if (model.frame_start(f) >= model.horizon) break;
-      seen["reconfig bank"] = 1;
-      if (a.n_rb != b.n_rb) seen["reconfig rb_count"] = 1;
-      if (a.win_len != b.win_len || a.win != b.win) seen["reconfig window_length"] = 1;
-      if (a.nco != b.nco) seen["reconfig nco"] = 1;
-      foreach (b.ant_delay[k]) begin
-        if (b.ant_delay[k] > a.ant_delay[k]) seen["antenna_delay grow"] = 1;
-        if (b.ant_delay[k] < a.ant_delay[k]) seen["antenna_delay shrink"] = 1;
-      end
-    end
-    if (ddr.max_reads == 8) seen["axi eight_reads_in_flight"] = 1;
-    if (ddr.max_latency >= 983) seen["axi latency_2us"] = 1;
-    if (ddr.n_r_stalls > 0) seen["axi r_backpressure"] = 1;
-    if (ddr.n_rd_err[tba_pkg::AXI_ID_GRID] > 0) seen["axi err_grid"] = 1;
-    if (ddr.n_rd_err[tba_pkg::AXI_ID_DESC] > 0) seen["axi err_desc"] = 1;
-    if (ddr.n_wr_err > 0) seen["axi err_status"] = 1;
-    if (ddr.n_reads_reset > 0) seen["reset mid_traffic"] = 1;
-    foreach (seen[k]) $display("COVER %s", k);
-  endfunction
-
   function void summary(string test);
     int total = n_errors + sb.n_errors + ddr.n_errors + bus.n_errors + tb_errors + mon.n_unknown;
     $display("[env] DDR: %0d read bursts, %0d beats, %0d status writes, at most %0d reads and %0d writes in flight",
@@ -333,7 +249,6 @@ class tba_env;
       $error("[env] DAC valid high in %0d reset cycles", n_valid_in_reset);
       total++;
     end
-    if (total == 0) cover_points();
     if (total == 0) $display("RESULT: PASS %s", test);
     else $error("RESULT: FAIL %s with %0d errors", test, total);
   endfunction

@@ -9,6 +9,7 @@ package tba_env_pkg;
   `include "tba_dac_monitor.sv"
   `include "tba_ref_model.sv"
   `include "tba_sw_model.sv"
+  `include "tba_coverage.sv"
   `include "tba_scoreboard.sv"
   `include "tba_capture.sv"
   `include "tba_env.sv"

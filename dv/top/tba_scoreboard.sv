@@ -6,6 +6,7 @@ endclass
 class tba_scoreboard;
   tba_ref_model   model;
   tba_dac_monitor mon;
+  tba_coverage    cov;
   int             n_errors;
   int             n_checked_zero;
   int             n_first;
@@ -117,6 +118,7 @@ class tba_scoreboard;
     for (int c = 0; c < 2; c++)
       for (int k = 0; k < model.syms[c].size(); k++) begin
         tba_sym s = model.syms[c][k];
+        bit     compared = 0;
         // symbols the model did not settle are only checked for their gate
         if (!s.tx || (s.desc == null && s.why == "")) continue;
         for (int a = 0; a < 4; a++) begin
@@ -126,6 +128,7 @@ class tba_scoreboard;
           bit     found;
           bit [31:0] v;
           if (st < mon.cyc_q[first] || en + 64 > mon.cyc_q[last-1]) continue;
+          compared = 1;
           nz = !s.zero_ant[a] && s.desc != null && model.bank(s.frame).gain[2*a+c] != 0 &&
                model.grid_nonzero(s, a);
           // first sample after a gap
@@ -170,6 +173,7 @@ class tba_scoreboard;
             end
           end
         end
+        if (compared && cov != null) cov.symbol(model, s, k > 0 ? model.syms[c][k-1] : null);
       end
   endfunction
 

@@ -339,11 +339,7 @@ class tba_tests;
       join_none
     end
     env.wait_until(p + length);
-    case ((p - p1) % tba_pkg::FRAME_CYC)
-      0: env.hit["relock same_phase"] = 1;
-      1, tba_pkg::FRAME_CYC - 1: env.hit["relock pulse_shifted"] = 1;
-      default: env.hit["relock new_phase"] = 1;
-    endcase
+    env.cov.cg_relock.sample((p - p1) % tba_pkg::FRAME_CYC);
 
     // valid stops after the flush and comes back only after the new lock
     begin
@@ -614,7 +610,7 @@ class tba_tests;
     begin
       int n_open = ring1_reads(u);
       $display("[test] %0d of them read for ring 1", n_open);
-      if (n_open > 0) env.hit["ring_abort reads_in_flight"] = 1;
+      env.cov.cg_ring_abort.sample(n_open, 0);
     end
     do env.bus.rd(ring_reg(1, tba_pkg::RING_STATUS), v);
     while (v[1:0] != tba_pkg::RING_IDLE && env.ctl.cycle < u + 60000);
@@ -700,7 +696,7 @@ class tba_tests;
       end
       $display("[test] carrier 1: %0d symbols zeroed by the abort, %0d served after the restart", n_zero, n_after);
       if (n_zero == 0 || n_after == 0) env.error("the run covers no aborted or no restarted symbol");
-      else env.hit["ring_abort restart"] = 1;
+      else env.cov.cg_ring_abort.sample(0, 1);
     end
     env.summary("ring_abort");
   endtask
