@@ -44,12 +44,11 @@ test-sim:
 	    --jobs $(NPROC) $(TESTS)
 
 # The second simulator runs with coverage counting, so its data serves the
-# coverage report without another run. The top-level testbench runs without
-# counting, because its instrumented model takes over 20 minutes to compile.
+# coverage report without another run. Every passing run, unit or top level,
+# leaves one coverage.dat.
 test-verilator:
 	rm -rf $(BUILD)/test/verilator/*/*/coverage.dat
-	$(PYTHON) dv/run_tests.py --sim verilator --coverage --no-coverage-for tb_top \
-	    --label verilator --jobs $(NPROC) $(TESTS)
+	$(PYTHON) dv/run_tests.py --sim verilator --coverage --label verilator --jobs $(NPROC) $(TESTS)
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
@@ -59,10 +58,13 @@ timing20:
 	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
 	    --list release --timeout 7200 --out $(BUILD)/release tb_top
 
-# COVERAGE (Verilator line and branch points of the RTL, merged over every run)
+# COVERAGE
+# Line and branch figures of the RTL and the test plan's bins, from the
+# coverage data of every passing Verilator run merged into one file.
+COV_DIR := $(BUILD)/coverage
+
 coverage:
-	$(PYTHON) scripts/coverage_report.py --data $(BUILD)/test/verilator \
-	    --detail $(BUILD)/test/verilator/missed.txt --cover-logs $(BUILD)/test/$(SIM_NAME)
+	$(PYTHON) scripts/coverage_report.py --data $(BUILD)/test/verilator --out $(COV_DIR)
 
 # FORMAL
 # Every proof runs from formal/, where its file paths start. A proof passes

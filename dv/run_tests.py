@@ -72,7 +72,16 @@ def run_cmd(cmd, log, timeout, cwd):
     return code, time.time() - start
 
 
-def verilator_build(flist, top, outdir, extra, log, timeout):
+# Instrumented builds: line, branch and user coverage of the design, with the
+# testbenches left out by the configuration file. Short split units and a
+# lower C++ optimization level keep the compile of the top-level model within
+# the CI budget; the run time it costs is small next to the compile.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "rtl/lint/coverage.vlt",
+                  "--output-split", "4000", "--output-split-cfuncs", "2000",
+                  "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+
+
+def verilator_build(flist, top, outdir, extra, log, timeout, build_jobs):
     """Compile one testbench once; returns the path of the binary or None."""
     mdir = outdir / "obj" / top
     mdir.mkdir(parents=True, exist_ok=True)
@@ -81,16 +90,18 @@ def verilator_build(flist, top, outdir, extra, log, timeout):
     # Nested file lists make the exact inputs hard to follow, so any newer
     # source in the tree forces a rebuild
     sources = [p for folder in ("rtl", "dv") for p in (ROOT / folder).rglob("*")
-               if p.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h")]
+               if p.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h", ".vlt")]
     newest = max((p.stat().st_mtime for p in sources), default=0)
     if binary.exists() and stamp.exists() and stamp.stat().st_mtime >= newest:
         return binary
     cmd = (["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
             "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O1",
-            "--build-jobs", str(max(1, (os.cpu_count() or 2) // 2)),
+            "--build-jobs", str(build_jobs),
             "--top-module", top, "-Mdir", str(mdir), "-o", "sim", "-f", str(flist)]
            + extra)
-    code, _ = run_cmd(cmd, log, timeout, ROOT)
+    code, seconds = run_cmd(cmd, log, timeout, ROOT)
+    with open(log, "a") as out:
+        out.write(f"RUNNER: build of {top} took {seconds:.0f} s\n")
     if code != 0:
         return None
     stamp.touch()
@@ -104,13 +115,23 @@ def execute(run, args, outdir, builds):
     log = rundir / f"{args.label}.log"
     log.write_text("")
     plusargs = list(run["plusargs"]) + [f"+capture_dir={rundir}"]
+    coverage = rundir / "coverage.dat"
+    coverage.unlink(missing_ok=True)
+    status, why, seconds = execute_checked(run, args, rundir, log, plusargs, builds, coverage)
+    # only a passing run counts towards coverage
+    if status != "PASS":
+        coverage.unlink(missing_ok=True)
+    return name, status, why, seconds
+
+
+def execute_checked(run, args, rundir, log, plusargs, builds, coverage):
     if args.sim == "verilator":
         binary = builds.get(run["top"])
         if binary is None or not binary.exists():
-            return name, "FAIL", "build failed", 0.0
+            return "FAIL", "build failed", 0.0
         cmd = [str(binary), f"+verilator+seed+{run['seed']}", "+verilator+rand+reset+2"] + plusargs
-        if args.coverage and run["top"] not in args.no_coverage_for:
-            cmd.append(f"+verilator+coverage+file+{rundir / 'coverage.dat'}")
+        if args.coverage:
+            cmd.append(f"+verilator+coverage+file+{coverage}")
     else:
         template = args.sim_cmd
         filled = template.format(flist=str(run["flist"].relative_to(ROOT)), top=run["top"],
@@ -121,9 +142,9 @@ def execute(run, args, outdir, builds):
     code, seconds = run_cmd(cmd, log, args.timeout, ROOT)
     text = log.read_text(errors="replace")
     if code != 0:
-        return name, "FAIL", f"exit {code}", seconds
+        return "FAIL", f"exit {code}", seconds
     if not PASS_LINE.search(text):
-        return name, "FAIL", "no RESULT: PASS line", seconds
+        return "FAIL", "no RESULT: PASS line", seconds
     if run["post"]:
         post_log = rundir / f"{args.label}_post.log"
         post_log.write_text("")
@@ -132,8 +153,8 @@ def execute(run, args, outdir, builds):
         seconds += pseconds
         ptext = post_log.read_text(errors="replace")
         if pcode != 0 or not PASS_LINE.search(ptext):
-            return name, "FAIL", f"check {run['post']} failed", seconds
-    return name, "PASS", "", seconds
+            return "FAIL", f"check {run['post']} failed", seconds
+    return "PASS", "", seconds
 
 
 def main():
@@ -149,9 +170,11 @@ def main():
                         help="suffix of the run lists: tests for CI, release before a release")
     parser.add_argument("--verilator-flags", default="")
     parser.add_argument("--coverage", action="store_true",
-                        help="build with line and user coverage and keep one data file a run")
-    parser.add_argument("--no-coverage-for", action="append", default=[],
-                        help="testbenches built without coverage counting")
+                        help="build with line, branch and user coverage and keep one data file "
+                             "per passing run")
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="compile jobs of one model (default: the cores shared among the "
+                             "builds that run at once)")
     parser.add_argument("filters", nargs="*")
     args = parser.parse_args()
 
@@ -169,16 +192,17 @@ def main():
     if args.sim == "verilator":
         tops = sorted({(r["top"], r["flist"]) for r in runs})
         extra = shlex.split(args.verilator_flags)
+        build_jobs = args.build_jobs or max(1, (os.cpu_count() or 2) // min(args.jobs, len(tops)))
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = {}
             for top, flist in tops:
                 blog = outdir / f"build_{top}.log"
                 blog.write_text("")
                 flags = list(extra)
-                if args.coverage and top not in args.no_coverage_for:
-                    flags += ["--coverage-line", "--coverage-user"]
+                if args.coverage:
+                    flags += COVERAGE_FLAGS
                 futures[pool.submit(verilator_build, flist, top, outdir, flags, blog,
-                                    max(args.timeout, 2400))] = top
+                                    max(args.timeout, 2400), build_jobs)] = top
             for future in concurrent.futures.as_completed(futures):
                 builds[futures[future]] = future.result()
 

@@ -1,177 +1,234 @@
 #!/usr/bin/env python3
-"""Merges Verilator coverage data of all runs and checks line and branch coverage of the RTL."""
+"""Merges the Verilator coverage data of every passing run, checks line and
+branch coverage of the RTL and the test plan's functional bins."""
 
 import argparse
 import pathlib
 import re
+import subprocess
 import sys
-from collections import defaultdict
 
-POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
-
-
-def parse_point(text):
-    fields = {}
-    for part in text.split("\x01")[1:]:
-        key, _, value = part.partition("\x02")
-        fields[key] = value
-    return fields
+TOOL = "verilator_coverage"
+FIGURE = re.compile(r"^\s+(\w+)\s*:\s*[\d.]+%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)\s*$")
+NAME = re.compile(r"^  (\S+)\s*$")
+# Verilator names a covergroup declared in a class by its own name behind this prefix
+CLASS_PREFIX = "__vlAnonCG_"
 
 
-def read_exclusions(path):
-    exclusions = {}
-    if not path.exists():
-        return exclusions
-    for raw in path.read_text().splitlines():
-        line = raw.strip()
-        if not line or line.startswith("#"):
+class ReportError(Exception):
+    pass
+
+
+def tool(args):
+    try:
+        proc = subprocess.run([TOOL] + args, capture_output=True, text=True, check=False)
+    except OSError as error:
+        raise ReportError(f"cannot run {TOOL}: {error}") from error
+    if proc.returncode != 0:
+        raise ReportError(f"{TOOL} {' '.join(args)} failed:\n{proc.stdout}{proc.stderr}")
+    return proc.stdout
+
+
+def summary(text, where):
+    """Totals by coverage type from the "Coverage Summary" block."""
+    lines = text.splitlines()
+    if "Coverage Summary:" not in lines:
+        raise ReportError(f"no coverage summary for {where}, the data is missing or unreadable")
+    totals = {}
+    for line in lines[lines.index("Coverage Summary:") + 1:]:
+        match = FIGURE.match(line)
+        if not match:
+            break
+        totals[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+    for kind in ("line", "branch"):
+        if kind not in totals:
+            raise ReportError(f"no {kind} figure in the coverage summary of {where}")
+    return totals
+
+
+def sections(text):
+    """Figures by name and type for every block of a hierarchical report."""
+    blocks = {}
+    block = None
+    name = None
+    for line in text.splitlines():
+        if line.endswith("Coverage Summary:"):
+            block = blocks.setdefault(line[:-len(" Coverage Summary:")], {})
+            name = None
             continue
-        location, _, reason = line.partition(" ")
-        if not reason.strip():
-            raise SystemExit(f"exclusion without a reason: {raw}")
-        file_name, _, number = location.rpartition(":")
-        exclusions[(file_name, int(number))] = reason.strip()
-    return exclusions
+        if block is None:
+            continue
+        match = NAME.match(line)
+        if match:
+            name = match.group(1)
+            continue
+        match = FIGURE.match(line)
+        if match and name is not None:
+            block.setdefault(name, {})[match.group(1)] = (int(match.group(2)), int(match.group(3)))
+        elif line.strip():
+            raise ReportError(f"unexpected line in the coverage report: {line!r}")
+    return blocks
+
+
+def rtl_modules(root):
+    names = set()
+    for path in (root / "rtl").glob("*.sv"):
+        names.add(path.stem)
+    return names
+
+
+def read_plan(path):
+    plan = []
+    for raw in path.read_text().splitlines():
+        line = raw.split("#", 1)[0].strip()
+        if line:
+            plan.append(line)
+    if not plan:
+        raise ReportError(f"{path} lists no bin")
+    return plan
+
+
+def read_unmet(path):
+    unmet = {}
+    for raw in path.read_text().splitlines():
+        if not raw.strip() or raw.lstrip().startswith("#"):
+            continue
+        words = raw.split(None, 2)
+        if len(words) < 3 or words[1] not in ("release", "open"):
+            raise ReportError(f"{path}: needs a bin, release or open, and a reason: {raw}")
+        unmet[words[0]] = (words[1], words[2].strip())
+    return unmet
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="folder searched for coverage.dat files")
-    parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
+    parser.add_argument("--out", required=True, help="folder for the merged data and reports")
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--detail", default="", help="write uncovered points here")
-    parser.add_argument("--cover-logs", default="",
-                        help="folder of passing runs' logs holding COVER lines")
-    parser.add_argument("--cover-plan", default="dv/cover_points.txt")
-    parser.add_argument("--cover-unmet", default="dv/cover_unmet.txt",
-                        help="bins of the plan known not to be reached, with reasons")
+    parser.add_argument("--plan", default="dv/cover_points.txt")
+    parser.add_argument("--unmet", default="dv/cover_unmet.txt",
+                        help="bins of the plan known not to be hit, with reasons")
     args = parser.parse_args()
-
-    files = sorted(pathlib.Path(args.data).rglob("coverage.dat"))
-    if not files:
-        print(f"no coverage data under {args.data}")
+    root = pathlib.Path(__file__).resolve().parent.parent
+    try:
+        return report(args, root)
+    except ReportError as error:
+        print(f"coverage: {error}")
+        print("RESULT: FAIL")
         return 1
 
-    counts = defaultdict(int)
-    user = defaultdict(int)
-    for data in files:
-        for raw in data.read_text(errors="replace").splitlines():
-            match = POINT.match(raw)
-            if not match:
-                continue
-            fields = parse_point(match.group(1))
-            count = int(match.group(2))
-            kind = fields.get("t", "")
-            source = fields.get("f", "")
-            if kind == "user" or fields.get("page", "").startswith("v_user"):
-                user[(fields.get("page", ""), fields.get("o", ""))] += count
-                continue
-            if not source.startswith("rtl/") or source.startswith("rtl/models/"):
-                continue
-            key = (source, int(fields.get("l", 0)), fields.get("n", ""), kind, fields.get("o", ""))
-            counts[key] += count
 
-    exclusions = read_exclusions(pathlib.Path(args.exclusions))
-    used_exclusions = set()
-    totals = defaultdict(lambda: [0, 0])
-    per_file = defaultdict(lambda: defaultdict(lambda: [0, 0]))
-    missed = []
-    for (source, line, column, kind, comment), count in sorted(counts.items()):
-        if kind not in ("line", "branch"):
-            continue
-        if (source, line) in exclusions:
-            used_exclusions.add((source, line))
-            continue
-        totals[kind][1] += 1
-        per_file[source][kind][1] += 1
-        if count > 0:
-            totals[kind][0] += 1
-            per_file[source][kind][0] += 1
-        else:
-            missed.append(f"{source}:{line} {kind} {comment}")
+def report(args, root):
+    files = sorted(pathlib.Path(args.data).rglob("coverage.dat"))
+    if not files:
+        raise ReportError(f"no coverage data under {args.data}")
+    tops = sorted({path.parent.parent.name for path in files})
+    print(f"coverage data: {len(files)} passing runs of {', '.join(tops)}")
+    if "tb_top" not in tops:
+        raise ReportError("no passing top-level run left coverage data")
 
-    print(f"coverage data files: {len(files)}")
-    print(f"{'file':40s} {'lines':>14s} {'branches':>14s}")
-    for source in sorted(per_file):
+    # every run's data must read on its own before it is merged
+    for path in files:
+        summary(tool(["--report", "summary", str(path)]), path)
+
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    merged = out / "merged.dat"
+    merged.unlink(missing_ok=True)
+    tool(["--write", str(merged)] + [str(path) for path in files])
+    if not merged.exists():
+        raise ReportError(f"{TOOL} wrote no {merged}")
+
+    text = tool(["--report", "summary,hier", str(merged)])
+    (out / "report.txt").write_text(text)
+    totals = summary(text, merged)
+    blocks = sections(text)
+    units = blocks.get("Design Unit")
+    hier = blocks.get("Hierarchy")
+    if units is None or hier is None:
+        raise ReportError("the coverage report has no hierarchy or design unit section")
+    annotate = out / "annotate"
+    tool(["--annotate", str(annotate), "--filter-type", "line|branch", str(merged)])
+
+    result = code_coverage(args, root, totals, units)
+    result |= functional_coverage(args, root, hier)
+    print(f"merged data in {merged}, annotated sources in {annotate}")
+    print("RESULT: PASS" if result == 0 else "RESULT: FAIL")
+    return result
+
+
+def code_coverage(args, root, totals, units):
+    """Line and branch figures of the RTL, with the design units listed."""
+    modules = rtl_modules(root)
+    outside = [name for name, figures in units.items()
+               if ("line" in figures or "branch" in figures) and name not in modules]
+    if outside:
+        raise ReportError("line or branch points outside the RTL: " + ", ".join(sorted(outside)))
+    print(f"{'design unit':32s} {'lines':>12s} {'branches':>12s}")
+    for name in sorted(units):
+        if name not in modules:
+            continue
         cells = []
         for kind in ("line", "branch"):
-            hit, total = per_file[source][kind]
+            hit, total = units[name].get(kind, (0, 0))
             cells.append(f"{hit}/{total}" if total else "-")
-        print(f"{source:40s} {cells[0]:>14s} {cells[1]:>14s}")
+        print(f"{name:32s} {cells[0]:>12s} {cells[1]:>12s}")
     result = 0
     for kind in ("line", "branch"):
         hit, total = totals[kind]
         if total == 0:
-            print(f"no {kind} points found")
-            result = 1
-            continue
+            raise ReportError(f"no {kind} points in the merged data")
         percent = 100.0 * hit / total
         verdict = "met" if percent >= args.target else "missed"
-        print(f"{kind} coverage: {hit}/{total} = {percent:.1f} % ({verdict}, target {args.target} %)")
+        print(f"RTL {kind} coverage: {hit}/{total} = {percent:.1f} % ({verdict}, target {args.target:g} %)")
         if percent < args.target:
             result = 1
-    stale = set(exclusions) - used_exclusions
-    for source, line in sorted(stale):
-        print(f"exclusion matches no point: {source}:{line}")
-    print(f"exclusions applied: {len(used_exclusions)}")
-    if user:
-        hit = sum(1 for value in user.values() if value > 0)
-        print(f"cover points: {hit}/{len(user)} hit")
-        for (page, comment), value in sorted(user.items()):
-            if value == 0:
-                print(f"cover point not hit: {page} {comment}")
-    if args.detail:
-        pathlib.Path(args.detail).write_text("\n".join(missed) + "\n")
-    if args.cover_logs:
-        result |= check_cover_points(args)
     return result
 
 
-def check_cover_points(args):
-    """Bins of the test plan hit by passing runs, from their COVER lines."""
-    plan_path = pathlib.Path(args.cover_plan)
-    if not plan_path.exists():
-        print(f"no cover plan at {plan_path}")
-        return 1
-    plan = []
-    for raw in plan_path.read_text().splitlines():
-        line = raw.split("#", 1)[0].split()
-        if line:
-            plan.append((line[0], line[1] if len(line) > 1 else ""))
-    unmet = {}
-    unmet_path = pathlib.Path(args.cover_unmet)
-    if unmet_path.exists():
-        for raw in unmet_path.read_text().splitlines():
-            if raw.strip() and not raw.startswith("#"):
-                point, bin_name, reason = (raw.split(None, 2) + ["", ""])[:3]
-                if not reason:
-                    raise SystemExit(f"unmet cover bin without a reason: {raw}")
-                unmet[(point, bin_name)] = reason
-    hit = set()
-    runs = 0
-    by_run = {}
-    for log in sorted(pathlib.Path(args.cover_logs).rglob("*.log")):
-        by_run.setdefault(log.parent, []).append(log.read_text(errors="replace"))
-    for texts in by_run.values():
-        # a run counts only if its simulation and its check both passed
-        if not all(re.search(r"^\s*RESULT: PASS", t, re.MULTILINE) for t in texts):
+def functional_coverage(args, root, hier):
+    """Every bin of the plan is in the data, and each is hit or listed with its reason."""
+    plan = read_plan(root / args.plan)
+    unmet = read_unmet(root / args.unmet)
+    parents = {name.rsplit(".", 1)[0] for name in hier if "." in name}
+    bins = {}
+    kinds = {}
+    for name, figures in hier.items():
+        if name in parents:
             continue
-        runs += 1
-        for text in texts:
-            for match in re.finditer(r"^COVER (\S+) (\S+)", text, re.MULTILINE):
-                hit.add((match.group(1), match.group(2)))
-    missing = [b for b in plan if b not in hit]
-    listed = [b for b in missing if b in unmet]
-    open_bins = [b for b in missing if b not in unmet]
-    print(f"cover points: {len(plan) - len(missing)}/{len(plan)} bins hit in {runs} passing runs")
-    for point, bin_name in listed:
-        print(f"cover bin not hit, listed: {point} {bin_name} ({unmet[(point, bin_name)]})")
-    for point, bin_name in open_bins:
-        print(f"cover bin not hit: {point} {bin_name}")
-    for point, bin_name in unmet:
-        if (point, bin_name) in hit:
-            print(f"cover bin listed as unmet is now hit: {point} {bin_name}")
-    return 1 if open_bins else 0
+        for kind in ("covergroup", "user"):
+            if kind in figures:
+                bins[name.replace(CLASS_PREFIX, "")] = figures[kind][0]
+                kinds[name.replace(CLASS_PREFIX, "")] = kind
+    result = 0
+    absent = [name for name in plan if name not in bins]
+    if absent:
+        raise ReportError("bins of the plan not in the coverage data: " + ", ".join(absent))
+    for name in unmet:
+        if name not in plan:
+            raise ReportError(f"{args.unmet} names {name}, which the plan does not list")
+    extra = [name for name in bins if name not in plan and kinds[name] == "covergroup"]
+    if extra:
+        raise ReportError("covergroup bins missing from the plan: " + ", ".join(sorted(extra)))
+    others = [name for name in bins if name not in plan]
+    if others:
+        print(f"cover properties outside the plan: {sum(1 for name in others if bins[name])}"
+              f"/{len(others)} hit")
+    hit = [name for name in plan if bins[name] > 0]
+    print(f"functional bins: {len(hit)}/{len(plan)} hit")
+    for name in plan:
+        if bins[name] > 0:
+            if name in unmet:
+                print(f"bin listed as not hit is now hit: {name}")
+            continue
+        if name in unmet:
+            kind, reason = unmet[name]
+            label = "release runs only" if kind == "release" else "not hit"
+            print(f"bin {label}: {name} ({reason})")
+        else:
+            print(f"bin not hit and not listed: {name}")
+            result = 1
+    return result
 
 
 if __name__ == "__main__":
