@@ -53,7 +53,9 @@ def sections(text):
     name = None
     for line in text.splitlines():
         if line.endswith("Coverage Summary:"):
-            block = blocks.setdefault(line[:-len(" Coverage Summary:")], {})
+            # the totals block is read by summary()
+            title = line[:-len("Coverage Summary:")].strip()
+            block = blocks.setdefault(title, {}) if title else None
             name = None
             continue
         if block is None:
@@ -127,9 +129,20 @@ def report(args, root):
     if "tb_top" not in tops:
         raise ReportError("no passing top-level run left coverage data")
 
-    # every run's data must read on its own before it is merged
+    # Every run's data must read on its own before it is merged. Runs of one
+    # testbench hold the same points, so a file cut short shows as a smaller
+    # total than its siblings.
+    shapes = {}
     for path in files:
-        summary(tool(["--report", "summary", str(path)]), path)
+        totals = summary(tool(["--report", "summary", str(path)]), path)
+        shape = tuple(sorted((kind, total) for kind, (_, total) in totals.items()))
+        shapes.setdefault(path.parent.parent.name, {}).setdefault(shape, []).append(path)
+    for top, variants in shapes.items():
+        if len(variants) > 1:
+            smallest = min(variants, key=lambda shape: sum(total for _, total in shape))
+            names = ", ".join(str(path) for path in variants[smallest])
+            raise ReportError(f"runs of {top} hold different numbers of points, "
+                              f"the fewest in {names}")
 
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -160,17 +173,26 @@ def report(args, root):
 def code_coverage(args, root, totals, units):
     """Line and branch figures of the RTL, with the design units listed."""
     modules = rtl_modules(root)
+    # a parameterized module's specializations carry a suffix after "__"
     outside = [name for name, figures in units.items()
-               if ("line" in figures or "branch" in figures) and name not in modules]
+               if ("line" in figures or "branch" in figures) and name.split("__")[0] not in modules]
     if outside:
         raise ReportError("line or branch points outside the RTL: " + ", ".join(sorted(outside)))
-    print(f"{'design unit':32s} {'lines':>12s} {'branches':>12s}")
-    for name in sorted(units):
-        if name not in modules:
+    per_module = {}
+    for name, figures in units.items():
+        base = name.split("__")[0]
+        if base not in modules:
             continue
+        row = per_module.setdefault(base, {"line": [0, 0], "branch": [0, 0]})
+        for kind in ("line", "branch"):
+            hit, total = figures.get(kind, (0, 0))
+            row[kind][0] += hit
+            row[kind][1] += total
+    print(f"{'module':32s} {'lines':>12s} {'branches':>12s}")
+    for name in sorted(per_module):
         cells = []
         for kind in ("line", "branch"):
-            hit, total = units[name].get(kind, (0, 0))
+            hit, total = per_module[name][kind]
             cells.append(f"{hit}/{total}" if total else "-")
         print(f"{name:32s} {cells[0]:>12s} {cells[1]:>12s}")
     result = 0
