@@ -43,10 +43,6 @@ feature not yet built, with its reason.
      - The error floor of the chain is about -78.5 dBFS. The 60 dB target
        holds at the tested levels (about -8 dBFS rms), but below about
        -18.5 dBFS rms it would be missed.
-   * - Coverage from the top-level runs
-     - ``make coverage`` merges the unit runs only. The top-level testbench
-       runs in Verilator without coverage counting, because its instrumented
-       model took over 20 minutes of compile time for one source file.
    * - Scheduler proofs with a cut-down environment
      - The progress proof leaves the hand-off, the page allocator and, except
        in its ``order`` task, the deadline-order choice free, and proves the
@@ -57,8 +53,20 @@ feature not yet built, with its reason.
        multiplier and adder-tree structure of ``tba_duc_hb1`` with another
        number of taps instead of sharing one parameterized kernel.
    * - Cover bins not reached
-     - Four of the 65 bins of the test plan are not hit: a late symbol at the
-       top level, read-data back-pressure, and relock to a pulse in the same
-       phase or one cycle off the old train. ``dv/cover_unmet.txt`` gives the
-       reason for each, and ``make coverage`` lists them.
+     - Four of the 75 bins of the test plan are not hit by the CI runs: a late
+       symbol at the top level and read-data back-pressure, which no run
+       reaches, and relock to a pulse in the same phase or one cycle off the
+       old train, which only the frame-long release runs reach.
+       ``dv/cover_unmet.txt`` gives the reason for each, and
+       ``make coverage`` lists them.
+   * - Line coverage of the RTL below target
+     - Merged over the unit and top-level runs, the coverage tool counts
+       83.8 % of the RTL's lines (2,674 of 3,191) and 92.9 % of its branches
+       (3,401 of 3,662). It counts each parameter set of a module in each
+       testbench apart, so a line that one testbench reaches does not cover
+       the same line under another. The largest gaps are in ``tba_ram_sp``
+       (69 of 433 lines), ``tba_fft_bf`` (266 of 342), ``tba_dma_ring``
+       (203 of 240) and ``tba_regs`` (274 of 308). ``make coverage`` fails
+       on the line figure until tests reach these lines or each unreachable
+       one is excluded in ``rtl/lint/coverage.vlt`` with its reason.
 

@@ -276,8 +276,11 @@ Coverage
 ~~~~~~~~
 
 Line and branch coverage comes from Verilator running the same testbenches,
-with a target of 90 % and a written reason for every exclusion. The cover
-points below are merged from the ``COVER`` lines of all passing runs.
+unit and top level, with a target of 90 % of the RTL's lines and branches.
+The testbenches, the macro simulation models and the simulator's standard
+package are built without line and branch points (``rtl/lint/coverage.vlt``),
+and every exclusion there carries its reason. The functional bins below are
+counted by the same builds as covergroups and cover properties.
 
 Formal and mutants
 ~~~~~~~~~~~~~~~~~~
@@ -291,84 +294,72 @@ are kept in one table with the test that kills each.
 Cover points
 ------------
 
-Each run prints the bins it hit as ``COVER point bin`` lines. The testbench
-prints the points it owns, and the capture checks print the ones they can see
-in a capture (marked "check" below). A bin counts only in a run that passed,
-that is when the simulation and its capture check both passed. The bins are
-listed one a line in ``dv/cover_points.txt``, and the table uses the same
-names.
+The bins of the test plan are covergroups and cover properties of the
+top-level testbench, each sampled on the event it describes. Verilator counts
+them with ``--coverage-user`` into the run's ``coverage.dat``, next to the
+line and branch points. The runner keeps the data of passing runs only, so a
+bin counts only when the simulation and its capture check both passed.
 
-The testbench prints a bin when it saw the event happen, not when a test asked
-for it. A read error counts once the DDR model returned SLVERR on a beat the
-block took, the 2 us latency once a first beat came 983 or more cycles after
-its AR handshake, a reset or abort with reads in flight once such a burst was
-open in that cycle, and the skip counter once it read non-zero.
+``make coverage`` merges the data of every passing run with
+``verilator_coverage --write`` and reads the figures and bins from that
+tool's own report. It fails when a run's data does not read, when a bin of
+``dv/cover_points.txt`` is not in the merged data, when a covergroup bin is
+missing from that list, and when a bin is not hit and not listed in
+``dv/cover_unmet.txt`` with its reason. Bins that only the frame-long release
+runs reach are marked ``release`` there.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 62 20
+   :widths: 20 30 50
 
-   * - Point
+   * - Covergroup or property
+     - Sampled
      - Bins
-     - Printed by
-   * - ``rb_count``
-     - ``6``, ``15``, ``25``, ``50``, ``75``, ``100``
-     - check, testbench
-   * - ``cp_type``
-     - ``normal``, ``extended``, ``carriers_differ`` (the two CP masks
-       differ)
-     - check, testbench
-   * - ``cp_change``
-     - ``windowed`` (normal and extended CP meet with W > 0),
-       ``normal_to_extended``, ``extended_to_normal``
-     - check (windowed), testbench
-   * - ``tdd``
-     - ``fdd``, ``dwpts_6592``, ``dwpts_19760``, ``dwpts_21952``,
-       ``dwpts_24144``, ``dwpts_ext_7680``, ``dwpts_ext_20480``,
-       ``dwpts_ext_23040``, ``dwpts_ext_25600``
-     - check, testbench
-   * - ``window_length``
-     - ``0``, ``8``, ``16``, ``32``, ``64``
-     - check, testbench
-   * - ``ramp``
-     - ``cut`` (gate end inside a symbol), ``gap`` (before a symbol that is
-       not sent)
-     - check, testbench
-   * - ``zero_symbol``
-     - ``any``, and per cause ``missing``, ``late_desc``, ``invalid_desc``,
-       ``grid_late``, ``bus_err``, ``late_sym``, ``ring_abort``
-     - check (any), testbench
-   * - ``reconfig``
-     - ``bank``, ``rb_count``, ``window_length``, ``nco``
-     - check, testbench
-   * - ``antenna_delay``
-     - ``0``, ``1_31``, ``32_62``, ``63``, ``grow``, ``shrink``
-     - check, testbench
-   * - ``cfr``
-     - ``off``, ``on``, ``generator_exhausted`` (skip counter non-zero)
-     - check (off, on), testbench
-   * - ``descriptor``
-     - ``at_deadline``, ``one_cycle_late`` (doorbell against the deadline),
-       ``frame_early`` (served, doorbell more than a frame before the
-       deadline)
-     - testbench
-   * - ``axi``
-     - ``latency_2us``, ``r_backpressure`` (RVALID high with RREADY low),
-       ``eight_reads_in_flight``, ``err_grid``, ``err_desc``,
-       ``err_status``
-     - testbench
-   * - ``reset``
-     - ``mid_traffic`` (reads in flight), ``first_cycle`` (``REG_ID`` read
-       offered in the first cycle after reset)
-     - testbench
-   * - ``relock``
-     - new lock pulse on the old train (``same_phase``), one cycle off it
-       (``pulse_shifted``), elsewhere (``new_phase``)
-     - testbench
-   * - ``ring_abort``
-     - ``reads_in_flight`` (reads of that ring open in the abort cycle),
-       ``restart``
-     - testbench
+   * - ``cg_symbol``
+     - by the scoreboard, once it has compared a symbol's DAC samples
+     - RB count 6, 15, 25, 50, 75, 100; CP type; W of 0, 8, 16, 32, 64; ramp
+       ``cut`` (gate end inside the symbol) and ``gap`` (next symbol not
+       sent); DwPTS length of a special subframe per CP type; zero symbol by
+       cause (``missing``, ``invalid_desc``, ``grid_late``, ``bus_err``,
+       ``late_sym``, ``ring_abort``)
+   * - ``cg_cp_change``
+     - with ``cg_symbol``, when the previous symbol of the carrier was sent
+       with the other CP type and W > 0
+     - ``normal_to_extended``, ``extended_to_normal``
+   * - ``cg_frame``, ``cg_antenna_delay``
+     - at every frame start of the run, with the bank then in force
+     - FDD or TDD; CFR on or off; CP masks of two enabled carriers equal or
+       different; antenna delay 0, 1 to 31, 32 to 62, 63
+   * - ``cg_reconfig``
+     - at a frame start whose bank differs from the previous frame's
+     - RB count, window and NCO changed; an antenna delay grown or shrunk
+   * - ``cg_descriptor``
+     - when the status word written back for a descriptor has been checked
+     - doorbell at the deadline, one cycle after it, or more than a frame
+       before it; ``late_desc`` (status late for a symbol that went out as
+       zeros)
+   * - ``cg_cfr_skip``
+     - when the event counters are read at the end of a run
+     - skip counter non-zero (a peak found no free pulse generator)
+   * - ``cg_relock``
+     - when the ``relock`` test locks to its new pulse
+     - offset from the old train 0 (``same_phase``), one cycle
+       (``pulse_shifted``), any other (``new_phase``)
+   * - ``cg_ring_abort``
+     - at the abort write and after the restart in ``ring_abort``
+     - ring 1 reads in flight in the abort cycle; symbols served after the
+       restart
+   * - ``cg_reads_open``, ``cg_read_latency``, ``cg_read_resp``,
+       ``cg_write_resp``
+     - on AXI4 handshakes in ``tba_bus_coverage``
+     - reads in flight after an AR handshake (1, 2 to 7, 8); first-beat
+       latency below 256 cycles, below 2 us (983 cycles), at least 2 us; read
+       ID crossed with OKAY and SLVERR; write response OKAY and SLVERR
+   * - ``r_backpressure``, ``reset_mid_traffic``,
+       ``reset_first_cycle_read``
+     - cover properties in ``tba_bus_coverage``
+     - RVALID high with RREADY low; reset entered with reads in flight; a
+       register read offered in the first cycle after reset and answered
 
 A late descriptor zeroes its symbol as a missing one, so ``late_desc`` is the
 zero symbol whose own descriptor then got status late. ``bus_err`` and
@@ -400,7 +391,8 @@ Targets
      - ``check_cfr.py`` with the threshold 8 dB over the RMS
      - ``make test``
    * - coverage, 90 % of lines and branches
-     - Verilator line and branch coverage, and the cover points above
+     - Verilator line and branch coverage of the RTL over the unit and
+       top-level runs, and the cover points above
      - ``make coverage``
 
 No figure is quoted here. Measured results go in the README and the known

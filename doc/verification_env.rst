@@ -47,12 +47,8 @@ latency spike, which also holds every later burst of that ID). A test can fix
 the latency and turn the back-pressure off, and can record the cycle of every
 read beat. A reset drops every queued transaction.
 
-For the cover points the model also keeps the longest wait from an AR
-handshake to the first beat, the cycles with RVALID high and RREADY low, the
-SLVERR beats the block took by ID, the SLVERR write responses, and the reads
-in flight when a reset began. A test can keep every read burst with its AR
-and last-beat cycles, to count the bursts of an address range open in a
-given cycle.
+A test can keep every read burst with its AR and last-beat cycles, to count
+the bursts of an address range open in a given cycle.
 
 The model flags these as errors:
 
@@ -269,15 +265,22 @@ guard periods, so no sample meets a read or a clear in the same cycle.
 Cover points
 ~~~~~~~~~~~~
 
-A passing run prints its cover bins after the checks, with the names of
-``dv/cover_points.txt``. Most bins come from the reference model's symbol
-list and the frame banks, limited to symbols that start before the end of
-the run. The others are events the components saw: the DDR statistics above,
-the ``REG_ID`` read after each reset, a non-zero skip counter, the phase of
-the new lock pulse in ``relock``, the ring 1 bursts open in the abort cycle
-and the symbols served after the restart in ``ring_abort``. The capture
-checks print their own bins from the capture and map antenna delays to the
-same ranges.
+The environment owns one ``tba_coverage`` object (``tba_coverage.sv``) with
+the covergroups of the test plan. The scoreboard samples ``cg_symbol`` for
+every symbol whose DAC samples it compared, with the symbol, its frame bank
+and the cause the model gives a zero symbol. A process started with the
+environment samples the frame bank at every frame start that the run passes
+under the current lock, and ``cg_reconfig`` where the bank changes.
+``check_status`` samples ``cg_descriptor`` for each status word it checked,
+``finish`` the skip counter, and the ``relock`` and ``ring_abort`` tests
+their own events.
+
+``tba_bus_coverage``, instantiated in ``tb_top``, watches the AXI4 and
+AXI4-Lite interfaces. It keeps the reads in flight and a queue of AR cycles
+per ID, since bursts of one ID return in order, and samples its covergroups
+on the handshakes. Its cover properties catch read-data back-pressure, a
+reset entered with reads in flight and the register read in the first cycle
+after reset.
 
 Timing over 20 frames
 ~~~~~~~~~~~~~~~~~~~~~

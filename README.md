@@ -65,7 +65,7 @@ It runs, in order:
 | `make lint` | Verilator `-Wall` and slang on the design, waivers in `rtl/lint/verilator.vlt` with their reasons |
 | `make elab` | the synthesis tool's design lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | the model self-tests, then every unit and top-level testbench in the team's simulator and again in Verilator from a random initial state, with coverage counting |
-| `make coverage` | line and branch coverage of the RTL merged over all Verilator runs, against 90 % |
+| `make coverage` | line and branch coverage of the RTL merged over all passing Verilator runs, unit and top level, against 90 %, and the test plan's covergroup bins |
 | `make formal` | SymbiYosys proofs of the page allocator and of the scheduler's progress |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 
@@ -90,7 +90,8 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Synthesis of the whole design at the slow corner | 260,406 cells, +1 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Unit layouts at both corners | 11 of 12 units meet setup and hold; `tba_cpw` misses hold (see known issues) | `make pnr` |
 | Routed netlists against RTL | all 12 units proved equal | `make equiv` |
-| Line and branch coverage of the RTL (unit runs) | 97.7 % of lines, 97.4 % of branches (at least 90 %) | `make coverage` |
+| Line and branch coverage of the RTL (unit and top-level runs merged) | 83.8 % of lines (target missed, see known issues), 92.9 % of branches (at least 90 %) | `make coverage` |
+| Cover bins of the test plan | 71 of 75 hit, the other 4 listed with their reasons | `make coverage` |
 | Proofs | page allocator and scheduler progress proved by k-induction | `make formal` |
 | Mutants | of 30 deliberate faults, 28 caught by their tests, 1 proved equivalent, 1 waived with its reason | `make mutants` |
 | IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
