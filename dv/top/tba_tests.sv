@@ -435,6 +435,7 @@ class tba_tests;
   task reset_mid_traffic(tba_cfg cfg, output longint p);
     longint p1;
     longint cut;
+    longint reset_at;
     tba_cfg cfg2;
     cfg.car_en = '{1, 1};
     length = cycles(400000);
@@ -454,6 +455,9 @@ class tba_tests;
     env.pulse.next_pulse = -1;
     env.sw.stop = 1;
     while (env.bus.busy) @(negedge env.ctl.clk);
+    // The block runs on until the reset is driven at the next negedge, and its
+    // first reset cycle may still show valid, so the quiet window starts after it.
+    reset_at = env.ctl.cycle + 2;
     env.reset_and_access(20);
     env.sw.stop = 0;
     cfg2 = base_cfg();
@@ -465,8 +469,9 @@ class tba_tests;
     env.ant_mode = '{0, 0, 0, 0};
     epoch(cfg2, length, 64, 40'h90_0000_2000, p);
     env.wait_until(p + length);
-    if (env.mon.first_at(cut) != env.mon.first_at(p + 1))
-      env.error($sformatf("DAC valid between the reset at %0d and the new lock at %0d", cut, p));
+    if (env.mon.first_at(reset_at) != env.mon.first_at(p + 1))
+      env.error($sformatf("DAC valid at %0d between the reset at %0d and the new lock at %0d",
+                          env.mon.cyc_q[env.mon.first_at(reset_at)], reset_at, p));
     env.finish(p, p + length);
     env.summary("reset");
   endtask
