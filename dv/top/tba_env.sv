@@ -24,8 +24,7 @@ class tba_env;
     sw = new(bus, ddr, ctl);
     model = new();
     sb = new(model, mon);
-    cov = new();
-    sb.cov = cov;
+    new_coverage();
     if (!$value$plusargs("capture_dir=%s", capture_dir)) capture_dir = "";
   endfunction
 
@@ -42,9 +41,28 @@ class tba_env;
       pulse.run();
       mon.run();
       watch_reset();
+    join_none
+    start_coverage();
+  endtask
+
+  // COVERAGE
+  // Coverage takes no part in the stimulus, so it is created and started with
+  // the random state put back as it was. A seed then gives the same run with
+  // or without it.
+  function void new_coverage();
+    string state = process::self().get_randstate();
+    cov = new();
+    sb.cov = cov;
+    process::self().set_randstate(state);
+  endfunction
+
+  function void start_coverage();
+    string state = process::self().get_randstate();
+    fork
       cov.watch_frames(model, ctl);
     join_none
-  endtask
+    process::self().set_randstate(state);
+  endfunction
 
   // no DAC valid during reset and none before the block locks again
   task watch_reset();
