@@ -273,7 +273,9 @@ environment samples the frame bank at every frame start that the run passes
 under the current lock, and ``cg_reconfig`` where the bank changes.
 ``check_status`` samples ``cg_descriptor`` for each status word it checked,
 ``finish`` the skip counter, and the ``relock`` and ``ring_abort`` tests
-their own events.
+their own events. The coverage object and its process are created with the
+random state put back afterwards, so a seed gives the same stimulus with or
+without them.
 
 ``tba_bus_coverage``, instantiated in ``tb_top``, watches the AXI4 and
 AXI4-Lite interfaces. It keeps the reads in flight and a queue of AR cycles
