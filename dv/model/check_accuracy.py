@@ -8,24 +8,12 @@ import tba_model as tm
 SNR_TARGET_DB = sc.SNR_TARGET_DB
 
 
-def plan_names(names):
-    """Cover names of the model as the bins of dv/cover_points.txt name them."""
-    bins = set()
-    for name in names:
-        point, _, value = name.partition(" ")
-        if point == "antenna_delay" and value.isdigit() and int(value) not in (0, 63):
-            value = "1_31" if int(value) < 32 else "32_62"
-        bins.add("%s %s" % (point, value))
-    return sorted(bins)
-
-
 def measure(capture):
     """Per-antenna figures and a list of failure lines."""
     config = capture.config
     failures = []
     sc.require_bypass(config)
     model = tm.Model(config, capture.symbols, capture.n_frames)
-    capture.cover = plan_names(tm.cover_points(model))
     failures += model.problems
     end = capture.end_slot
     for car, ant, slot in model.missing_in(capture.first_slot, end):
@@ -74,8 +62,6 @@ def main(argv):
         print("RESULT: FAIL %s" % error)
         return 1
     print_tables(rows)
-    for name in capture.cover:
-        print("COVER %s" % name)
     for line in failures:
         print("FAIL: %s" % line)
     if failures:

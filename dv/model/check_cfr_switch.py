@@ -5,7 +5,6 @@ import numpy as np
 import cfr_model as cm
 import sample_check as sc
 import tba_model as tm
-from check_accuracy import plan_names
 
 # Allowed difference per sample, LSB magnitude. The stages are fed the
 # model's sample rounded as the mixer rounds it, which may differ from the
@@ -27,7 +26,6 @@ def measure(capture):
     if not any(bank.cfr_on() for _, bank in config.banks):
         raise tm.ModelError("both CFR stages are bypassed in every bank")
     model = tm.Model(config, capture.symbols, capture.n_frames)
-    capture.cover = plan_names(tm.cover_points(model))
     failures = list(model.problems)
     for car, ant, slot in model.missing_in(capture.first_slot, capture.end_slot):
         failures.append("carrier %d antenna %d frame %d subframe %d symbol %d is transmitted "
@@ -86,8 +84,6 @@ def main(argv):
                                                         "%d %d" % tuple(peaks),
                                                         "%d %d" % tuple(skips),
                                                         "%d %d" % tuple(near), ambiguous))
-    for name in capture.cover:
-        print("COVER %s" % name)
     for line in failures:
         print("FAIL: %s" % line)
     if failures:

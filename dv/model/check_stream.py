@@ -6,7 +6,6 @@ import time
 
 import sample_check as sc
 import tba_model as tm
-from check_accuracy import plan_names
 
 FILES = ("config.txt", "symbols.txt", "dac.txt")
 SIM_EXIT = "simulation_exit"
@@ -19,7 +18,6 @@ class StreamState:
         self.failures = []
         self.pieces = 0
         self.next_own = None
-        self.cover = set()
         self.kept_failed = False
         self.seconds = 0.0
 
@@ -48,7 +46,6 @@ def check_piece(state, folder, k, own_lo, own_hi):
     # a piece may list symbols that start after its last sample
     listed = [(e.dac_start - config.base) // tm.FRAME_CYC + 1 for e in capture.symbols]
     model = tm.Model(config, capture.symbols, max([capture.n_frames] + listed))
-    state.cover.update(plan_names(tm.cover_points(model)))
     failures = ["piece %d: %s" % (k, p) for p in model.problems]
     for car, ant, slot in model.missing_in(capture.first_slot, capture.end_slot):
         failures.append("piece %d: carrier %d antenna %d frame %d subframe %d symbol %d is "
@@ -181,8 +178,6 @@ def main(argv=None):
         tally.failures = []
         state.failures += tally.finish()
     summary(state, cycles)
-    for name in sorted(state.cover):
-        print("COVER %s" % name)
     for line in state.failures[:MAX_PRINTED]:
         print("FAIL: %s" % line)
     if len(state.failures) > MAX_PRINTED:

@@ -354,11 +354,7 @@ class tba_tests;
       join_none
     end
     env.wait_until(p + length);
-    case ((p - p1) % tba_pkg::FRAME_CYC)
-      0: env.hit["relock same_phase"] = 1;
-      1, tba_pkg::FRAME_CYC - 1: env.hit["relock pulse_shifted"] = 1;
-      default: env.hit["relock new_phase"] = 1;
-    endcase
+    env.cov.cg_relock.sample((p - p1) % tba_pkg::FRAME_CYC);
 
     // valid stops after the flush and comes back only after the new lock
     begin
@@ -454,6 +450,7 @@ class tba_tests;
   task reset_mid_traffic(tba_cfg cfg, output longint p);
     longint p1;
     longint cut;
+    longint reset_at;
     tba_cfg cfg2;
     cfg.car_en = '{1, 1};
     length = cycles(400000);
@@ -473,6 +470,9 @@ class tba_tests;
     env.pulse.next_pulse = -1;
     env.sw.stop = 1;
     while (env.bus.busy) @(negedge env.ctl.clk);
+    // The block runs on until the reset is driven at the next negedge, and its
+    // first reset cycle may still show valid, so the quiet window starts after it.
+    reset_at = env.ctl.cycle + 2;
     env.reset_and_access(20);
     env.sw.stop = 0;
     cfg2 = base_cfg();
@@ -484,8 +484,9 @@ class tba_tests;
     env.ant_mode = '{0, 0, 0, 0};
     epoch(cfg2, length, 64, 40'h90_0000_2000, p);
     env.wait_until(p + length);
-    if (env.mon.first_at(cut) != env.mon.first_at(p + 1))
-      env.error($sformatf("DAC valid between the reset at %0d and the new lock at %0d", cut, p));
+    if (env.mon.first_at(reset_at) != env.mon.first_at(p + 1))
+      env.error($sformatf("DAC valid at %0d between the reset at %0d and the new lock at %0d",
+                          env.mon.cyc_q[env.mon.first_at(reset_at)], reset_at, p));
     env.finish(p, p + length);
     env.summary("reset");
   endtask
@@ -629,7 +630,7 @@ class tba_tests;
     begin
       int n_open = ring1_reads(u);
       $display("[test] %0d of them read for ring 1", n_open);
-      if (n_open > 0) env.hit["ring_abort reads_in_flight"] = 1;
+      env.cov.cg_ring_abort.sample(n_open, 0);
     end
     do env.bus.rd(ring_reg(1, tba_pkg::RING_STATUS), v);
     while (v[1:0] != tba_pkg::RING_IDLE && env.ctl.cycle < u + 60000);
@@ -715,7 +716,7 @@ class tba_tests;
       end
       $display("[test] carrier 1: %0d symbols zeroed by the abort, %0d served after the restart", n_zero, n_after);
       if (n_zero == 0 || n_after == 0) env.error("the run covers no aborted or no restarted symbol");
-      else env.hit["ring_abort restart"] = 1;
+      else env.cov.cg_ring_abort.sample(0, 1);
     end
     env.summary("ring_abort");
   endtask
