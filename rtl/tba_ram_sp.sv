@@ -20,6 +20,10 @@ module tba_ram_sp #(
   localparam int unsigned KIND_256X256 = 5;
   localparam int unsigned KIND_64X256 = 6;
 
+  // SHAPE CHOICE
+  // These functions run at elaboration only, so their lines are kept out of
+  // the coverage count.
+  /*verilator coverage_off*/
   function automatic int unsigned macro_width(int unsigned kind);
     case (kind)
       KIND_256X32:  return 32;
@@ -63,6 +67,7 @@ module tba_ram_sp #(
     end
     return best_kind;
   endfunction
+  /*verilator coverage_on*/
 
   localparam int unsigned KIND = pick_kind();
   localparam int unsigned MACRO_W = macro_width(KIND);
