@@ -79,6 +79,13 @@ def take_piece(state, stream, k):
     prefix = os.path.join(stream, "%05d_" % k)
     if not os.path.exists(prefix + "ready"):
         return False
+    # The simulator may still be writing the ready line, so a line that does not
+    # parse yet is taken as not ready until the simulation has exited.
+    if not os.path.exists(os.path.join(stream, SIM_EXIT)):
+        try:
+            parse_ready(prefix + "ready")
+        except (tm.ModelError, OSError):
+            return False
     folder = os.path.join(stream, "%05d" % k)
     os.makedirs(folder, exist_ok=True)
     start = time.time()
@@ -155,6 +162,10 @@ def main(argv=None):
             try:
                 pieces, cycles = read_end(end_path)
             except (tm.ModelError, OSError, ValueError) as error:
+                # the end line may still be on its way, as with the ready files
+                if not os.path.exists(os.path.join(stream, SIM_EXIT)):
+                    time.sleep(args.poll)
+                    continue
                 state.failures.append(str(error))
                 break
             if k >= pieces:

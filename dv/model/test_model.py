@@ -716,6 +716,23 @@ def test_stream_check_needs_the_end_marker(tmp_path, capsys):
     assert code == 1 and "without its end marker" in out
 
 
+def test_stream_check_waits_for_a_ready_line_being_written(tmp_path, capsys):
+    import check_stream
+    model, config, dut = single_carrier_capture(tmp_path, end=30000)
+    run, pieces = write_pieces(tmp_path, dut, config, 25000, 12000)
+    stream = os.path.join(run, "stream")
+    ready = os.path.join(stream, "00001_ready")
+    line = open(ready).read()
+    open(ready, "w").close()
+    state = check_stream.StreamState()
+    assert check_stream.take_piece(state, stream, 0)
+    assert not check_stream.take_piece(state, stream, 1)
+    assert state.failures == [] and os.path.exists(ready)
+    open(ready, "w").write(line)
+    assert check_stream.take_piece(state, stream, 1)
+    assert state.failures == [] and state.pieces == pieces
+
+
 # PEAK CANCELLATION MODEL
 
 
