@@ -218,7 +218,9 @@ simulation goes on.
   ``NNNNN_symbols.txt`` and ``NNNNN_dac.txt`` in the capture format, then
   ``NNNNN_ready`` with the line ``piece k from LO to HI own A B`` (cycles
   from the locking pulse). The checker waits for the ready file, so it is
-  written last.
+  written last. While the simulation runs, a ready or end file whose line
+  does not parse yet is taken as still being written, and the checker polls
+  it again.
 - Pieces are one million cycles long and overlap by 50,000 cycles, more
   than the longest symbol plus the largest antenna delay. A piece owns the
   cycles from the end of the previous piece's own range up to 50,000 cycles
