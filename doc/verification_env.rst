@@ -406,5 +406,5 @@ The ``reconfig``, ``win_change`` and ``delay_change`` runs need a frame
 boundary, which comes no earlier than 4,981,277 cycles after the lock, so
 each takes 5.2 to 5.6 million cycles and 50 to 95 s in the simulator. The
 others take 10 to 40 s each when run alone. The two relock runs of the
-release list take about a minute each, and each 20-frame run 20 to 25
+release list take about a minute each, and each 20-frame run 17 to 24
 minutes with its stream check.
