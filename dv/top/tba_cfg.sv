@@ -1,26 +1,51 @@
 // One frame bank of settings plus the immediate registers the tests use
 class tba_cfg;
-  int unsigned advance;
-  int unsigned desc_lead;
-  int unsigned sfn_init;
-  bit [1:0]    tdd[10];
-  int unsigned dwpts_norm;
-  int unsigned dwpts_ext;
-  bit          car_en[2];
-  int unsigned n_rb[2];
-  bit [9:0]    cp_mask[2];
-  bit [10:0]   fft_shift[2];
-  int unsigned win_len[2];
-  bit [15:0]   win[2][64];
-  bit [31:0]   nco[2];
-  bit [15:0]   gain[8];  // by stream 2a + c
-  int unsigned ant_delay[4];
-  bit [1:0]    cfr_bypass;
-  bit [15:0]   cfr_thresh[2];
-  int unsigned cfr_pulse_len;
-  bit [31:0]   pulse[64];
-  int unsigned meter_log2;
-  bit [15:0]   clip_level;
+  int unsigned      advance;
+  rand int unsigned desc_lead;
+  rand int unsigned sfn_init;
+  bit [1:0]         tdd[10];
+  rand int unsigned dwpts_norm;
+  rand int unsigned dwpts_ext;
+  bit               car_en[2];
+  rand int unsigned n_rb[2];
+  rand bit [9:0]    cp_mask[2];
+  bit [10:0]        fft_shift[2];
+  rand int unsigned win_len[2];
+  bit [15:0]        win[2][64];
+  bit [31:0]        nco[2];
+  rand bit [15:0]   gain[8];  // by stream 2a + c
+  rand int unsigned ant_delay[4];
+  bit [1:0]         cfr_bypass;
+  bit [15:0]        cfr_thresh[2];
+  int unsigned      cfr_pulse_len;
+  bit [31:0]        pulse[64];
+  int unsigned      meter_log2;
+  bit [15:0]        clip_level;
+
+  // REGISTER RANGES
+  // Only subclasses call randomize(). These are the register ranges of the
+  // specification, and a subclass narrows them further.
+  constraint c_timer_legal {
+    desc_lead < (1 << tba_pkg::DESC_LEAD_W);
+    sfn_init < 1024;
+  }
+
+  constraint c_rb_legal {
+    foreach (n_rb[c]) n_rb[c] inside {6, 15, 25, 50, 75, 100};
+  }
+
+  constraint c_win_legal {
+    foreach (win_len[c]) win_len[c] <= tba_pkg::WIN_TAPS;
+  }
+
+  constraint c_delay_legal {
+    foreach (ant_delay[a]) ant_delay[a] <= 63;
+  }
+
+  constraint c_dwpts_legal {
+    dwpts_norm < 30720;
+    dwpts_ext < 30720;
+  }
 
   function new();
     advance = tba_pkg::ADVANCE_MAX;
