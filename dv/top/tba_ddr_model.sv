@@ -26,8 +26,12 @@ class tba_ddr_model;
   // back-pressure and latency settings
   int lat_min = 20;
   int lat_max = 983;
-  int ready_pct = 70;  // chance of a ready or valid in a cycle
-  int gap_pct = 15;    // chance of an idle cycle inside a burst
+  int spike_pct = 0;    // chance that a burst waits lat_spike instead
+  int lat_spike = 983;
+  int ready_pct = 70;   // chance of a ready or valid in a cycle
+  int gap_pct = 15;     // chance of an idle cycle inside a burst
+  int b_lat_min = 2;    // write response wait after the last W beat
+  int b_lat_max = 40;
 
   // statistics
   int     n_ar;
@@ -236,7 +240,8 @@ class tba_ddr_model;
     b.len = int'(vif.arlen) + 1;
     b.id = vif.arid;
     b.beat = 0;
-    b.ready = ctl.cycle + $urandom_range(lat_max, lat_min);
+    if (spike_pct > 0 && $urandom_range(99) < spike_pct) b.ready = ctl.cycle + lat_spike;
+    else b.ready = ctl.cycle + $urandom_range(lat_max, lat_min);
     b.accepted = ctl.cycle;
     if (record_bursts) bursts.push_back(b);
     n_ar++;
@@ -300,7 +305,7 @@ class tba_ddr_model;
       end
       bq_id.push_back(w.id);
       bq_resp.push_back(err ? 2'b10 : 2'b00);
-      bq_ready.push_back(ctl.cycle + $urandom_range(40, 2));
+      bq_ready.push_back(ctl.cycle + $urandom_range(b_lat_max, b_lat_min));
     end
   endfunction
 

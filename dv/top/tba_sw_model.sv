@@ -175,6 +175,33 @@ class tba_sw_model;
     if (ring_bell && !stop && !hold[c]) ring(c, d);
   endtask
 
+  // Places d silently and rings so that the doorbell takes effect in cycle at.
+  // The bus is held from the latency measurement to the doorbell, so no other
+  // access can delay it. A cycle that has already passed gets the doorbell at
+  // once, and the caller sees it in d.visible.
+  task post_at(tba_desc d, longint at);
+    int       c = d.car;
+    int       stall = bus.stall_pct;
+    bit [1:0] resp;
+    longint   start;
+    longint   effect;
+    post(d, 0);
+    if (!d.posted || stop || hold[c]) return;
+    while (ctl.cycle < at - 400) @(negedge ctl.clk);
+    bus.stall_pct = 0;
+    bus.lock();
+    bus.busy = 0;
+    // the tail already rung, a write that changes nothing
+    start = ctl.cycle;
+    bus.write(tba_pkg::REG_RING_BASE + 12'(c) * tba_pkg::REG_RING_STRIDE + tba_pkg::RING_TAIL,
+              (tail[c] + ring_size[c] - 1) % ring_size[c], resp, effect);
+    bus.lock();
+    while (ctl.cycle < at - (effect - start)) @(negedge ctl.clk);
+    bus.busy = 0;
+    ring(c, d);
+    bus.stall_pct = stall;
+  endtask
+
   task ring(int c, tba_desc d);
     bit [1:0] resp;
     longint effect;
