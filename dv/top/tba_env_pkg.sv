@@ -12,5 +12,8 @@ package tba_env_pkg;
   `include "tba_scoreboard.sv"
   `include "tba_capture.sv"
   `include "tba_env.sv"
+  `include "tba_rand_cfg.sv"
+  `include "tba_stim.sv"
+  `include "tba_tests_rand.sv"
   `include "tba_tests.sv"
 endpackage

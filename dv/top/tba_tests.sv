@@ -202,6 +202,11 @@ class tba_tests;
       "desc_lead_min": begin
         desc_lead_min(cfg, p);
       end
+      "crand": begin
+        tba_tests_rand t = new(env);
+        t.crand();
+        return;
+      end
       default: begin
         env.error({"unknown test ", name});
         env.summary(name);
