@@ -267,6 +267,15 @@ Test                Stimulus                                   Capture check
 ``reconfig_6_100``  carrier 0 from 6 to 100 RBs at a frame     accuracy
                     boundary while carrier 1 runs, DwPTS
                     24144 Ts
+``crand_s1`` to     constrained-random banks for two frames    accuracy
+``crand_s8``        (RB counts, carriers up to the band
+                    edges and at the closest spacing, CP per
+                    subframe and carrier, FDD and TDD with
+                    special subframes 0 to 3, W, delays,
+                    gains), the second committed while
+                    traffic runs, doorbells before, at and
+                    after their deadlines, random DDR
+                    latency and back-pressure
 ==================  =========================================  ==================
 
 The accuracy target names 16QAM and 64QAM grids as well as QPSK. A run for

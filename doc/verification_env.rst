@@ -12,7 +12,13 @@ below is counted this way, and the capture files count from the cycle of the
 locking pulse.
 
 The same testbench compiles in the simulator and in Verilator 5.052. Bulk data
-comes from ``$urandom`` and no class relies on ``randomize()``.
+(grids, RB ranges, bus handshakes) comes from ``$urandom``. Only the classes of
+the constrained-random test call ``randomize()``, once per run or per frame
+bank and never per sample, on scalars and fixed-size arrays. Verilator manages
+about 100 calls a second and mishandles constraints on array sizes, and its
+solver refuses a constraint that indexes a two-dimensional array with random
+indices, so the classes fill arrays in ``post_randomize`` and pass such tables
+as packed masks.
 
 Components
 ~~~~~~~~~~
@@ -30,7 +36,12 @@ Class                Role
                      counters and status words, decoded grids
 ``tba_scoreboard``   DAC samples against the reference model
 ``tba_capture``      capture files for the Python model
+``tba_rand_cfg``     a frame bank with random fields and constraints, below
+``tba_stim``         rings, RB ranges, commit time and timed doorbells of a
+                     random run
+``tba_ddr_knobs``    read latency and back-pressure of the DDR model for a run
 ``tba_tests``        the test programs selected by ``+test=NAME``
+``tba_tests_rand``   the constrained-random test programs
 ===================  ===========================================================
 
 DDR model
@@ -45,7 +56,9 @@ they could be high. A word address can be marked to answer SLVERR on reads or
 writes, or to hold back the burst that contains it until a given cycle (a
 latency spike, which also holds every later burst of that ID). A test can fix
 the latency and turn the back-pressure off, and can record the cycle of every
-read beat. A reset drops every queued transaction.
+read beat. It can also send a share of the bursts at a fixed spike latency
+instead of the uniform draw, and set the range of the write response wait
+(2 to 40 cycles by default). A reset drops every queued transaction.
 
 For the cover points the model also keeps the longest wait from an AR
 handshake to the first beat, the cycles with RVALID high and RREADY low, the
@@ -80,6 +93,11 @@ with an RMS of 4,096 (0.5 in s2.13). Software keeps one entry free, polls
 only after the head has passed it. The cycle in which each doorbell write took
 effect is the cycle its BVALID rose, and that cycle is the descriptor's
 visibility time for the model.
+
+A test can also ring a doorbell in a chosen cycle (``post_at``). Software
+places the descriptor without a doorbell, rewrites the tail it last rang a few
+hundred cycles before the cycle to measure the write latency, keeps the bus
+from then on and rings so that the doorbell takes effect exactly in the cycle.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -185,6 +203,92 @@ well.
 Sample values are left to the double-precision model, which reads the
 capture described in the verification notes.
 
+Constrained-random stimulus
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tba_rand_cfg`` extends ``tba_cfg``, whose register fields are ``rand`` and
+carry the register ranges of the specification as constraints. The subclass
+adds the fields it draws from and narrows the distributions. Both carriers are
+enabled and CFR is bypassed, because the accuracy check needs it. The IFFT
+shift follows the RB count by the table of the interface specification, and
+the window table is the raised cosine or the linear ramp of W taps.
+
+===========  ================================  ==========================================================
+Group        Fields                            Values (weights in parentheses)
+===========  ================================  ==========================================================
+timer        ``desc_lead``, ``sfn_init``       DESC_LEAD 16,384 (1) or up to 32,768 (1); SFN 0 (1),
+                                               1,023 (1) or any other (2)
+carriers     ``n_rb``, ``nco_offset``,         six RB counts alike; placement free (3), closest
+             ``placement``, ``edge_car``,      spacing (2), one carrier at a band edge (2), both at
+             ``edge_high``                     opposite edges (1), closest spacing with one at an edge (2)
+gains        ``gain``                          0x4000 to 0x8000, each end in one draw of five
+CP           ``cp_mode``, ``cp_mask``          per carrier all normal (1), all extended (1) or mixed (3)
+TDD          ``tdd_mode``, ``tdd_free``,       FDD (2), uplink-downlink configurations 0 to 6 (5 in all),
+             ``special_config``,               free pattern with subframe 0 D or S (2); special
+             ``dwpts_norm``, ``dwpts_ext``     configurations 0 to 3 alike with their DwPTS for both CP
+window       ``win_len``, ``win_linear``       W = 0 (2), 64 (1), 1 to 63 (2), either table shape
+delays       ``ant_delay``                     0 (1), 63 (1), 1 to 62 (3)
+keep         ``keep_*``                        second bank only: each group is taken over unchanged
+                                               from the first bank in half the draws
+===========  ================================  ==========================================================
+
+A carrier of N RBs occupies N x 180 kHz around its offset, as the CFR section
+takes B. Both half-band filters pass 0 to 9 MHz, which holds the 18 MHz of 100
+RBs, so the interpolators do not limit the placement and the 122.88 Msps band
+does. Half an RB (90 kHz) is exactly 3 x 2^20 NCO steps, so the offsets F
+(signed, ``nco`` = F modulo 2^32) obey
+
+- |F_c| <= 2^31 - 3 x 2^20 N_c, equality being a band edge,
+- |F_0 - F_1| >= 3 x 2^20 (N_0 + N_1), equality being the closest legal
+  spacing.
+
+The placement field is drawn first with its own weights, so the edges and the
+closest spacing come up in most runs rather than almost never. Gains stay at
+or above 0x4000 because the 60 dB accuracy target holds at the nominal level:
+the mixer's final rounding is fixed in LSBs, so a carrier far below it loses
+SNR without any fault in the design.
+
+``tba_stim`` draws the rest of a run:
+
+- a ring size of 4 to 64 entries (64 in half the draws), the same for both
+  carriers,
+- whole or random RB ranges for the descriptors, alike,
+- the cycle, 20,000 to 4,700,000 cycles after the first frame start, at which
+  the second bank is written and committed (a third of the draws in the first
+  100,000), which leaves at least 150,000 cycles to the record-time boundary,
+- up to three timed doorbells in different subframes of the first frame that
+  send. Each names a carrier, a transmitted symbol of that subframe (a pick
+  modulo their count) and an offset from the descriptor deadline: 0 (3),
+  +1 to +3 (2), +4 to +8,000 (1), -3 to -1 (2) or -8,000 to -4 (1). A
+  descriptor whose doorbell comes after the deadline leaves its symbol missing
+  and is consumed late at the next symbol.
+
+``tba_ddr_knobs`` sets the DDR model for the run:
+
+- read latency uniform from min to max, 20 <= min <= max <= 983 cycles (max
+  983 in half the draws, min 20 in two thirds),
+- 1 to 10 % of the bursts at 983 cycles instead, in a third of the runs,
+- ARREADY, AWREADY, WREADY and BVALID high in 30 to 100 % of the cycles
+  (100 in a quarter of the runs),
+- RVALID gaps in 0 to 40 % of the cycles (none in a quarter of the runs),
+- write responses 2 cycles up to 2 to 200 cycles after the last W beat.
+
+The latency stays within the specified 2 us, and the back-pressure within the
+7,680 cycles of stall that the default DESC_LEAD leaves, so no grid is late by
+the DDR model's doing and the model can still predict every symbol.
+
+Every drawn bank passes ``tba_tests_rand.sample_cfg`` once before the run uses
+it. It prints the bank in the log, one line per group, and checks every group
+again from the drawn values with one immediate assertion per constraint group
+(``a_rb``, ``a_band``, ``a_spacing``, ``a_closest``, ``a_edge``, ``a_cp``,
+``a_tdd``, ``a_special``, ``a_window``, ``a_delay``, ``a_gain``, ``a_keep``
+and others), so a constraint that a solver drops or misreads fails the run.
+Coverage code can sample the bank at the same point. The DDR knobs and the
+stimulus are printed and checked the same way. After the run ``a_doorbell``
+checks that every timed doorbell took effect in its drawn cycle, and
+``a_outcome`` that the model served its symbol (offset 0 or less) or counted
+it missing with the descriptor late (offset above 0).
+
 Tests
 ~~~~~
 
@@ -256,6 +360,12 @@ Test                Stimulus
                     check
 ``frames20``        +frames=N frames (20 by default) at full load, checked on
                     the fly, below
+``crand``           a random bank for each of the first two frames, the
+                    second written and committed while the first plays,
+                    random rings, RB ranges, timed doorbells and DDR knobs,
+                    run to the end of subframe 0 of the second frame plus
+                    60,000 cycles, accuracy check (runs ``crand_s1`` to
+                    ``crand_s8``)
 ==================  =========================================================
 
 The meter checks compute every expected value from the samples the monitor
