@@ -91,20 +91,22 @@ endclass
 
 // Read latency and back-pressure of the DDR model for one run
 class tba_ddr_knobs;
-  rand int lat_min;
   rand int lat_max;
+  rand int lat_min_pct;  // lat_min as a share of the range from 20 to lat_max
   rand int spike_pct;
   rand int ready_pct;
   rand int gap_pct;
   rand int b_lat_max;
+  int      lat_min;
 
-  // The specification bounds the read latency at 2 us (983 cycles)
+  // The specification bounds the read latency at 2 us (983 cycles). lat_min
+  // follows in post_randomize, because Verilator fails one draw in ten where
+  // two dist fields are also related by a constraint.
   constraint c_latency {
-    lat_min inside {[20 : 983]};
     lat_max inside {[20 : 983]};
-    lat_min <= lat_max;
     lat_max dist {983 := 2, [20 : 982] :/ 2};
-    lat_min dist {20 := 2, [21 : 983] :/ 1};
+    lat_min_pct inside {[0 : 100]};
+    lat_min_pct dist {0 := 2, [1 : 100] :/ 1};
     spike_pct inside {[0 : 10]};
     spike_pct dist {0 := 2, [1 : 10] :/ 1};
   }
@@ -116,6 +118,10 @@ class tba_ddr_knobs;
     gap_pct dist {0 := 1, [1 : 40] :/ 3};
     b_lat_max inside {[2 : 200]};
   }
+
+  function void post_randomize();
+    lat_min = 20 + (lat_max - 20) * lat_min_pct / 100;
+  endfunction
 
   function void apply(tba_ddr_model ddr);
     ddr.lat_min = lat_min;
