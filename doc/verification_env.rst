@@ -15,10 +15,12 @@ The same testbench compiles in the simulator and in Verilator 5.052. Bulk data
 (grids, RB ranges, bus handshakes) comes from ``$urandom``. Only the classes of
 the constrained-random test call ``randomize()``, once per run or per frame
 bank and never per sample, on scalars and fixed-size arrays. Verilator manages
-about 100 calls a second and mishandles constraints on array sizes, and its
-solver refuses a constraint that indexes a two-dimensional array with random
-indices, so the classes fill arrays in ``post_randomize`` and pass such tables
-as packed masks.
+about 100 calls a second and mishandles constraints on array sizes, so the
+classes fill arrays in ``post_randomize``. Its solver also refuses a constraint
+that indexes a two-dimensional array with random indices, and fails about one
+draw in ten when two fields that carry ``dist`` are related by a further
+constraint, so such tables are passed as packed masks and such pairs are
+drawn as one field and a share of its range.
 
 Components
 ~~~~~~~~~~
@@ -242,11 +244,11 @@ does. Half an RB (90 kHz) is exactly 3 x 2^20 NCO steps, so the offsets F
 - |F_0 - F_1| >= 3 x 2^20 (N_0 + N_1), equality being the closest legal
   spacing.
 
-The placement field is drawn first with its own weights, so the edges and the
-closest spacing come up in most runs rather than almost never. Gains stay at
-or above 0x4000 because the 60 dB accuracy target holds at the nominal level:
-the mixer's final rounding is fixed in LSBs, so a carrier far below it loses
-SNR without any fault in the design.
+The placement field carries its own weights, so the edges and the closest
+spacing come up in most runs rather than almost never. Gains stay at or above
+0x4000 (-6 dB). The output rounding adds a fixed noise in LSBs, so much lower
+gains would fall short of the 60 dB accuracy target without any fault in the
+design.
 
 ``tba_stim`` draws the rest of a run:
 
@@ -255,7 +257,8 @@ SNR without any fault in the design.
 - whole or random RB ranges for the descriptors, alike,
 - the cycle, 20,000 to 4,700,000 cycles after the first frame start, at which
   the second bank is written and committed (a third of the draws in the first
-  100,000), which leaves at least 150,000 cycles to the record-time boundary,
+  100,000), which leaves about 149,000 cycles before the record-time boundary
+  of the second frame,
 - up to three timed doorbells in different subframes of the first frame that
   send. Each names a carrier, a transmitted symbol of that subframe (a pick
   modulo their count) and an offset from the descriptor deadline: 0 (3),
@@ -428,8 +431,9 @@ A few tests take a setting from the command line as well:
   generators, and has no capture check because its EVM is far above the
   target.
 
-The ``reconfig``, ``win_change`` and ``delay_change`` runs need a frame
-boundary, which comes no earlier than 4,981,277 cycles after the lock, so
-each takes 5.2 to 5.6 million cycles and 50 to 95 s in the simulator. The
-others take 10 to 40 s each when run alone. The 20-frame run takes about
+The ``reconfig``, ``win_change``, ``delay_change`` and ``crand`` runs need a
+frame boundary, which comes no earlier than 4,981,277 cycles after the lock,
+so each takes 5.2 to 5.6 million cycles and 50 to 95 s in the simulator. A
+``crand`` run is 5,532,797 cycles, and its accuracy check adds 20 to 40 s.
+The others take 10 to 40 s each when run alone. The 20-frame run takes about
 16 minutes.
