@@ -435,5 +435,8 @@ The ``reconfig``, ``win_change``, ``delay_change`` and ``crand`` runs need a
 frame boundary, which comes no earlier than 4,981,277 cycles after the lock,
 so each takes 5.2 to 5.6 million cycles and 50 to 95 s in the simulator. A
 ``crand`` run is 5,532,797 cycles, and its accuracy check adds 20 to 40 s.
+In Verilator a ``crand`` run with its check took 620 to 960 s on a shared
+machine, around the test runner's default limit of 900 s a run, so these runs
+need ``--timeout`` raised (we used 2,400 s).
 The others take 10 to 40 s each when run alone. The 20-frame run takes about
 16 minutes.

@@ -245,18 +245,25 @@ class tba_rand_cfg extends tba_cfg;
     return $sformatf("configuration %0d %s", tdd_mode - 1, s);
   endfunction
 
+  // Through string arguments, because one simulator pads the shorter literal
+  // of a conditional operator with blanks
+  static function string word(bit which, string if_set, string if_clear);
+    if (which) return if_set;
+    return if_clear;
+  endfunction
+
   // One line per group, for the log
   function void print(string tag);
     $display("%s timer: desc_lead %0d, sfn_init %0d", tag, desc_lead, sfn_init);
     $display("%s carriers: %0d and %0d RBs, offsets %0d (%.4f MHz) and %0d (%.4f MHz), placement %s, edge carrier %0d %s",
              tag, n_rb[0], n_rb[1], nco_offset[0], nco_offset[0] * 122.88 / 4294967296.0, nco_offset[1],
              nco_offset[1] * 122.88 / 4294967296.0, placement_name(placement), edge_car,
-             edge_high ? "upper" : "lower");
+             word(edge_high, "upper", "lower"));
     $display("%s cp: modes %0d and %0d, masks %03h and %03h", tag, cp_mode[0], cp_mode[1], cp_mask[0], cp_mask[1]);
     $display("%s tdd: %s, special configuration %0d (DwPTS %0d and %0d Ts)", tag, tdd_name(), special_config,
              dwpts_norm, dwpts_ext);
-    $display("%s window: %0d %s and %0d %s taps", tag, win_len[0], win_linear[0] ? "linear" : "raised-cosine",
-             win_len[1], win_linear[1] ? "linear" : "raised-cosine");
+    $display("%s window: %0d %s and %0d %s taps", tag, win_len[0], word(win_linear[0], "linear", "raised-cosine"),
+             win_len[1], word(win_linear[1], "linear", "raised-cosine"));
     $display("%s delays: %0d %0d %0d %0d, gains: %04h %04h %04h %04h %04h %04h %04h %04h", tag, ant_delay[0],
              ant_delay[1], ant_delay[2], ant_delay[3], gain[0], gain[1], gain[2], gain[3], gain[4], gain[5], gain[6],
              gain[7]);

@@ -82,7 +82,7 @@ class tba_stim;
 
   function void print(string tag);
     $display("%s rings of %0d entries, %s RB ranges, next bank written %0d cycles into the first frame", tag,
-             ring_size, full_range ? "full" : "random", commit_delay);
+             ring_size, tba_rand_cfg::word(full_range, "full", "random"), commit_delay);
     for (int i = 0; i < n_events; i++)
       $display("%s event %0d: carrier %0d subframe %0d pick %0d, doorbell %s (%0d cycles from the deadline)", tag, i,
                car[i], sf_of[i], sym_pick[i], kind_name(kind[i]), offset[i]);

@@ -198,7 +198,7 @@ class tba_tests_rand;
       end
       a_window : assert (cfg.win_len[c] <= 64 && table_ok)
       else env.error($sformatf("%s: carrier %0d window of %0d taps, table %s", tag, c, cfg.win_len[c],
-                               table_ok ? "right" : "wrong"));
+                               tba_rand_cfg::word(table_ok, "right", "wrong")));
     end
 
     a_delay : assert (cfg.ant_delay[0] <= 63 && cfg.ant_delay[1] <= 63 && cfg.ant_delay[2] <= 63 &&
@@ -308,7 +308,8 @@ class tba_tests_rand;
       else env.error($sformatf("event %0d: sf %0d sym %0d %s, model gives code %0d (%s)", i, s.sf, s.sym,
                                tba_stim::kind_name(stim.kind[i]), d.exp_code, s.why));
       $display("[crand] event %0d: doorbell at deadline %s%0d, descriptor status %0d, symbol %s", i,
-               stim.offset[i] >= 0 ? "+" : "", stim.offset[i], d.exp_code, s.desc == d ? "served" : s.why);
+               tba_rand_cfg::word(stim.offset[i] >= 0, "+", ""), stim.offset[i], d.exp_code,
+               tba_rand_cfg::word(s.desc == d, "served", s.why));
     end
   endfunction
 endclass
