@@ -15,6 +15,9 @@ package tba_env_pkg;
   `include "tba_env.sv"
   `include "tba_tests_tables.sv"
   typedef class tba_timing_tests;
+  `include "tba_rand_cfg.sv"
+  `include "tba_stim.sv"
+  `include "tba_tests_rand.sv"
   `include "tba_tests.sv"
   `include "tba_tests_timing.sv"
 endpackage

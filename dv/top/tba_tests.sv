@@ -212,6 +212,11 @@ class tba_tests;
         tables.run(name, cfg);
         return;
       end
+      "crand": begin
+        tba_tests_rand t = new(env);
+        t.crand();
+        return;
+      end
       default: begin
         env.error({"unknown test ", name});
         env.summary(name);
