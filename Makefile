@@ -16,8 +16,11 @@ VLT_WAIVERS := rtl/lint/verilator.vlt
 
 all: lint elab test
 
-# Everything CI runs, in order
-ci: lint elab test coverage formal mutants
+# Everything CI runs. The two simulators, the proofs and the mutants run side
+# by side, and coverage reads the second simulator's data once it is done.
+ci: lint elab
+	$(MAKE) --no-print-directory -j5 test-model test-sim test-verilator formal mutants
+	$(MAKE) --no-print-directory coverage
 
 # LINT
 lint: lint-verilator lint-slang
@@ -46,9 +49,12 @@ test-sim:
 # The second simulator runs with coverage counting, so its data serves the
 # coverage report without another run. Every passing run, unit or top level,
 # leaves one coverage.dat.
+# Frame-long top-level runs take up to about 16 minutes each in this
+# simulator on a loaded machine, so its wall-clock limit is 40 minutes.
 test-verilator:
 	rm -rf $(BUILD)/test/verilator/*/*/coverage.dat
-	$(PYTHON) dv/run_tests.py --sim verilator --coverage --label verilator --jobs $(NPROC) $(TESTS)
+	$(PYTHON) dv/run_tests.py --sim verilator --coverage --label verilator --jobs $(NPROC) \
+	    --timeout 2400 $(TESTS)
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
@@ -84,6 +90,8 @@ formal-%:
 # MUTANTS (deliberate one-line faults, each run against its named test)
 mutants:
 	$(PYTHON) scripts/mutants.py run --sim-cmd '$(SIM_CMD)' --jobs $(NPROC)
+	$(PYTHON) scripts/mutants.py run --sim-cmd '$(SIM_CMD)' --jobs $(NPROC) \
+	    --table dv/mutants/test_bugs.tsv
 
 # SYNTHESIS (full size, storage report)
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM

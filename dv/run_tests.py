@@ -49,6 +49,9 @@ def discover(filters, list_name="tests"):
                 continue
             runs.append({"flist": flist, "top": top, "name": f"{top}:{name}", "seed": seed,
                          "plusargs": plusargs, "post": post, "stream": stream})
+    # The top-level runs are the longest, so they start first and the short
+    # unit runs fill the cores at the end. Each list keeps its own order.
+    runs.sort(key=lambda run: run["flist"].parent.name != "top")
     return runs
 
 
@@ -80,12 +83,13 @@ def run_cmd(cmd, log, timeout, cwd):
 
 
 # Instrumented builds: line, branch and user coverage of the design, with the
-# testbenches left out by the configuration file. Short split units and a
-# lower C++ optimization level keep the compile of the top-level model within
-# the CI budget; the run time it costs is small next to the compile.
+# testbenches left out by the configuration file. Short split units keep the
+# compile of the top-level model parallel. The test programs run from an
+# initial block, whose code the model builds with OPT_SLOW, so that level is
+# raised too: at -O0 the frame-long top-level runs took about a third longer.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "rtl/lint/coverage.vlt",
                   "--output-split", "4000", "--output-split-cfuncs", "2000",
-                  "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"]
+                  "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"]
 
 
 def verilator_build(flist, top, outdir, extra, log, timeout, build_jobs):
