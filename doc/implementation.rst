@@ -3,7 +3,7 @@ Implementation
 
 We synthesize the whole design at the slow corner to count its cells,
 estimate its timing and measure its storage. Layout, sign-off timing and
-equivalence run unit by unit, because the design is about 260,000 cells and a
+equivalence run unit by unit, because the design is about 282,000 cells and a
 single layout is limited to 40,000. Every unit is laid out whole, at full
 size, from one set of flow settings (``syn/config.mk``) and one constraint
 file (``syn/tba.sdc``). The tools behind each target are listed in
@@ -34,16 +34,15 @@ Whole design (``make synth``)
 =====================================  =====================================
 Figure                                 Value
 =====================================  =====================================
-Cells                                  260,406
-Flip-flops                             71,080
-Area (cells and macros)                95,156 um2
-Setup slack, synthesis estimate, WC    +1 ps
+Cells                                  282,010
+Flip-flops                             71,098
+Area (cells and macros)                97,015 um2
+Setup slack, synthesis estimate, WC    +8 ps
 Clock relaxed by synthesis             no
 =====================================  =====================================
 
-These figures are from the RTL before the window and pulse tables left the
-frame bank. The top level is synthesized again once the reworked units are
-merged.
+The latest path of the estimate runs inside the first CFR stage, from
+``can_q2_r`` to ``p_qi3_r``.
 
 Storage is the designed bits of every memory array plus every flip-flop.
 The limit is 1.1 Mbit.
@@ -60,11 +59,15 @@ RAM 83 x 64                       2          10,624
 RAM 126 x 72                      1          9,072
 RAM 128 x 64                      1          8,192
 RAM 62 x 72                       1          4,464
-Flip-flops                                   71,080
-Total                                        1,071,720
+Flip-flops                                   71,098
+Total                                        1,071,738
 ================================  =========  ==========
 
-The total is within the limit by 28,280 bits. The 118 macros (99
+The total is within the limit by 28,262 bits. Moving the window and pulse
+tables out of the frame bank kept the count level: the register file lost
+its committed copy of both tables (4,045 flip-flops fewer), while the CP unit
+gained a second window bank per carrier (2,104) and the CFR a second pulse
+bank with per-stage, per-antenna settings (1,896). The 118 macros (99
 fakeram7_256x32, 14 fakeram7_64x256 and 5 fakeram7_128x64) hold 1,081,344
 bits. Flip-flops are about 31,000 over the 40,000 of the architecture's
 budget, and the margin left is small.
@@ -73,32 +76,30 @@ Units (``make synth-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each unit synthesized alone at WC. The slack is the synthesis estimate of
-the latest path, which layout then repairs. The rows of ``tba_cfr``,
-``tba_cpw``, ``tba_regs`` and ``tba_duc`` are from the RTL before the window
-and pulse tables left the frame bank, and are to be measured again.
+the latest path, which layout then repairs.
 
 =========  ======  ==========  ===========  ==========  ===========================================================
 Unit       Cells   Flip-flops  Area (um2)   Slack (ps)  Latest path
 =========  ======  ==========  ===========  ==========  ===========================================================
 tba_fft    38,176  9,978       10,847       +12         ``g_stage[1].g_twiddle.u_twiddle.tw_re_r`` to ``part_ii_r``
 tba_grid   9,024   2,364       20,975       +52         ``u_comp.in_valid_r`` to ``u_rd.lower_r``
-tba_cfr    76,591  17,031      11,359       -18         ``g_stage[0].u_stage.p_ii4_r`` to ``term_i5_r``
-tba_cpw    27,004  7,273       4,485        +1          ``sample_r`` to ``u_window.u_cur_q.hi_r``
+tba_cfr    89,964  18,927      12,938       -19         ``g_stage[1].u_stage.p_ii4_r`` to ``term_i5_r``
+tba_cpw    33,020  9,374       5,516        +8          ``sample_r`` to ``u_window.u_cur_i.hi_r``
 tba_mix    22,871  4,436       3,394        +11         ``i_cfg`` to ``gprod_q_r``
 tba_pool   3,673   462         30,668       +882        ``rd_en_r`` to the macros' ``ce_in``
 tba_sched  17,195  4,808       2,414        +15         ``i_page_free`` to ``u_pages.list_cnt_r``
 tba_dma    12,870  3,566       1,803        0           ``i_ring_cfg`` to ``g_ring[0].u_ring.e_daddr_r``
-tba_regs   31,471  9,821       4,494        +9          ``i_rst_n`` to ``o_axil_rvalid`` (no register)
+tba_regs   22,388  5,776       3,039        +1          ``u_cnt.inc_r`` to ``u_cnt.count_r``
 tba_timer  2,847   796         398          +9          ``i_rst_n`` to ``frame_status_r``
-tba_duc    22,560  9,098       3,897        +4          ``g_pair[0].u_mul_i.lo_r`` to ``prod_r``
+tba_duc    22,560  9,098       3,897        +4          ``u_hb2.g_pair[0].u_mul_i.lo_r`` to ``prod_r``
 tba_dac    5,258   1,389       703          +2          ``tag4_r`` to ``acc_r``
 =========  ======  ==========  ===========  ==========  ===========================================================
 
 Layout (``make pnr-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We laid out the eight units whose RTL the table change leaves alone, each
-with ``make pnr-UNIT equiv-UNIT FLOW_CORES=2``. The figures come from
+Every unit was laid out on the RTL of this release with
+``make pnr-UNIT equiv-UNIT FLOW_CORES=2`` (``FLOW_CORES=3`` for ``tba_cfr``). The figures come from
 ``tools/flow_summary.py`` on the results. Slack is the worst in ps on the
 extracted parasitics of the routed unit, and cells are those of the unit's
 synthesis.
@@ -107,6 +108,10 @@ synthesis.
 Unit       Cells   Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Equivalence
 =========  ======  ======  ==========  ========  =======  ========  =======  ===========
 tba_fft    38,176  12      27,420      +159.42   +45.04   +1061.53  +12.52   equal
+tba_cfr    89,964  2       34,537      +178.07   +41.42   +853.88   +12.47   equal
+tba_cpw    33,020  2       24,287      +230.18   +46.62   +530.52   +14.84   equal
+tba_regs   22,388  0       24,287      +487.67   +56.06   +638.93   +20.15   equal
+tba_duc    22,560  0       9,723       +122.65   +40.44   +794.89   +10.24   equal
 tba_grid   9,024   13      53,604      +470.69   +50.81   +639.45   +18.96   equal
 tba_mix    22,871  1       24,287      +127.45   +42.23   +799.08   +13.60   equal
 tba_pool   3,673   88      78,153      +581.55   +77.91   +998.98   +20.55   equal
@@ -116,33 +121,21 @@ tba_timer  2,847   0       24,287      +425.50   +46.52   +611.01   +13.28   equ
 tba_dac    5,258   0       24,287      +431.52   +44.26   +1023.01  +15.89   equal
 =========  ======  ======  ==========  ========  =======  ========  =======  ===========
 
-All eight pass. Every unit finished with no router violation and with wires
+All twelve pass. Every unit finished with no router violation and with wires
 on every signal net, and no slack is negative at either corner.
 
-Units with several thousand port bits (``tba_regs``, ``tba_timer``,
-``tba_dac``, ``tba_cpw``, ``tba_mix`` and ``tba_cfr``) get a fixed square die
+Units with several thousand port bits (``tba_timer``, ``tba_dac``,
+``tba_cpw``, ``tba_mix``, ``tba_regs`` and ``tba_cfr``) get a fixed square die
 of 160 um (190 um for ``tba_cfr``) so that every pin has a track on the edge.
 The others are sized at 40% utilization.
 
-``tba_regs``, ``tba_cpw``, ``tba_cfr`` and ``tba_duc`` need a new layout
-once their rework is merged, because the table load changes their ports and
-storage. Their last figures, from the RTL before the change, are below.
-
-=========  ======  ==========  ========  =======  ========  =======  =======
-Unit       Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Verdict
-=========  ======  ==========  ========  =======  ========  =======  =======
-tba_cfr    2       34,537      +69.40    +8.46    +789.31   +1.55    pass
-tba_cpw    2       24,287      +187.28   -169.31  +502.25   -86.45   fail
-tba_regs   0       24,287      +345.49   +52.04   +587.38   +16.03   pass
-tba_duc    0       9,723       +137.45   +40.41   +822.63   +12.79   pass
-=========  ======  ==========  ========  =======  ========  =======  =======
-
-``tba_cpw`` missed hold on its configuration inputs. The worst path ran from
-``i_cfg[2112]`` to ``table_r[64]``. About 4,700 input bits each needed some
-200 ps of delay against a 240 ps clock tree, and hold repair stopped at its
-buffer limit after 8,136 buffers. Those inputs were the window tables, which
-now arrive over the one-tap-per-cycle load record, so the rerun will show
-whether the miss is gone.
+``tba_cpw`` used to miss hold on its configuration inputs (-169.31 ps at WC
+and -86.45 ps at BC). The 2,048-bit window table was loaded straight from
+the ``i_cfg`` port, so about 4,700 input bits each needed some 200 ps of
+delay against a 240 ps clock tree, and hold repair stopped at its buffer
+limit. The tables now arrive over the one-tap-per-cycle load record, which
+is registered on entry, and only 26 flip-flops see the short paths from that
+port.
 
 Earlier runs used a hold uncertainty of 50 ps. Hold repair then ran out of
 buffers on ``tba_grid`` (BC hold -3.42 ps, and -17.69 ps with a 20 ps repair
@@ -154,16 +147,19 @@ keep 10 ps there.
 Equivalence (``make equiv-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The routed netlists of the eight units above were proved equal to the RTL
-of their unit, with the macros compared at their pins. For ``tba_grid``,
+The routed netlists of all twelve units were proved equal to the RTL of
+their unit, with the macros compared at their pins. For ``tba_grid``,
 ``tba_sched``, ``tba_dma`` and ``tba_dac`` the RTL has reads that can pass
 the end of an array or constants with unknown bits, and the check lets such
-an x take any value in the netlist. The routed netlists of ``tba_cfr``,
-``tba_cpw``, ``tba_regs`` and ``tba_duc`` were last proved equal before the
-table change and need the check again with their new layout. The
-synthesized netlist of the whole design (``make equiv-synth-tba_top``,
-260,406 cells and 118 macros) was proved equal to the RTL before the change
-as well. A probe that swapped one AND gate for an OR in the routed
+an x take any value in the netlist. The synthesized netlist of the whole design (``make equiv-synth-tba_top``)
+was last proved equal to the RTL before the tables left the frame bank
+(260,406 cells and 118 macros) and has not been checked again since.
+
+The shared half-band kernel of ``tba_duc`` replaced two copies of the same
+structure. The synthesized netlists of the old and the new ``tba_duc`` are the
+same cells, pins and ports, 22,560 cells and 9,098 flip-flops each, with a
+one-to-one renaming of internal names. A direct check of the old netlist
+against the new RTL gave no verdict, because no register kept its name. A probe that swapped one AND gate for an OR in the routed
 ``tba_timer`` was found not equal.
 
 Gate level (``make gatesim``)
@@ -179,16 +175,15 @@ end, 160 bits of ``o_dac_iq`` and ``o_axil_rdata`` are still unknown. The
 test only reports them, because no frame pulse or read has arrived.
 
 The same netlist also passes the top-level ``smoke`` test of
-``dv/top/tb_top.sv`` with seed 1 (``make gatesim-top``, 600,656 cycles,
-zero-delay cells). Its scoreboard checked 65,712 zero samples with no error.
+``dv/top/tb_top.sv`` with seed 1 (``make gatesim-top``, zero-delay cells).
+Both gate-level tests were run on the netlist of this release.
 
 Not run
 ~~~~~~~
 
 - A layout of the whole design at once. Units only, as above.
-- Layout, equivalence and synthesis of ``tba_regs``, ``tba_cpw``, ``tba_cfr``
-  and ``tba_duc`` on the RTL with the table load, and of the whole design
-  after it.
+- The equivalence check of the whole synthesized design on the RTL of this
+  release.
 - Any other top-level test on the synthesized netlist.
 - The gate-level test on routed netlists.
 - A DRC or LVS of the GDS beyond the router's own checks.
