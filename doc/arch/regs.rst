@@ -62,8 +62,11 @@ the write hold for any table address from the commit cycle until the
 sequencer goes idle. We chose to hold the write rather than keep a second
 copy, because a copy would give back the 4,096 flops that the load saves.
 Table writes are rare, and a hold of at most 193 cycles (0.4 us) is short
-next to the 10 ms between commits. Other writes are never held, so
-doorbells and ring commands keep their latency. A commit during a load
+next to the 10 ms between commits. Other writes are never held themselves,
+but writes are served one at a time, so a doorbell or ring command issued
+right behind a held table write waits with it, up to about 194 cycles.
+Software that writes the next frame's tables from the commit interrupt
+should ring time-critical doorbells first. A commit during a load
 restarts the sequencer, and reset clears it together with ``o_tbl_wr``.
 
 Events and counters

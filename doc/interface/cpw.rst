@@ -76,7 +76,12 @@ CP (j < L) is read from index 2048 - L + j. Body index n lives in
   floor((v + 2^14) / 2^15), round half up, then saturated to
   [-32768, 32767]. A sample with both overlap and ramp-down is rounded twice.
   Samples outside both keep their pool value exactly. There is no saturation
-  event; with r[i] + f[i] <= 1 and c[i] <= 1 no sample can saturate.
+  event. Within a frame, with r[i] + f[i] <= 1 and c[i] <= 1, no sample can
+  saturate. Across a frame start where the table or W changes, the weights
+  r_new[j] + f_old[j] of the overlap can sum to more or less than 1 (the
+  old table read with the new W), so software that changes either should
+  keep c_old[W - 1 - j] + c_new[j] close to 1 for the new W. Samples past 1
+  saturate.
 - Window table. Each stream takes the latest complete table of its carrier
   (see Table load) at its own sample 0 of every frame, and that table is in
   force until its sample 0 of the next frame. A symbol uses the table in
@@ -105,7 +110,8 @@ that bank the latest.
 The sender must keep these rules:
 
 - A table is sent as taps 0 to 63 in consecutive cycles, with ``last`` on
-  tap 63 and on no other tap.
+  tap 63 and on no other tap. A load can start again from tap 0 before it
+  ends, and the new load then replaces it.
 - The last tap of a load must be on the port at least 17 cycles before the
   frame start that is to use it, that is, at out_time <= 4,915,200 f - 17
   for frame f.

@@ -72,8 +72,9 @@ their own pending banks. With the commit in cycle k:
 
 No table write (0x400 to 0x6FF) takes effect in cycles k + 1 to k + 193.
 A table write whose later AW or W handshake completes in cycles k to k + 192
-is held in the slave and takes effect in cycle k + 194, which is its update
-cycle (``BVALID`` rises in k + 194, response OKAY). The load therefore always
+is held in the slave and takes effect in the cycle after the load ends,
+k + 194 for a load that runs to its end, which is its update cycle
+(``BVALID`` rises then, response OKAY). The load therefore always
 sends the tables of the commit, and the held write goes into the next load.
 Note that writes are served one at a time, so any write behind a held one
 waits as well. Writes to other addresses and all reads are not held, and a
@@ -84,8 +85,10 @@ Special cases:
 
 - A commit in cycle k' during a load (k < k' <= k + 192) starts the load
   again. The old load ends with its word of cycle k' + 1, and word 0 of the
-  new load is in cycle k' + 2. This cannot happen in operation, because the
-  timer commits at most once per frame.
+  new load is in cycle k' + 2, and a held table write waits for the new
+  load to end. The timer commits at most once per frame, but a relock that
+  locks again within about 130 cycles of a commit brings the next commit
+  into the load of the one before.
 - Reset stops a load. If ``i_rst_n`` goes low in cycle r, ``o_tbl_wr`` is 0
   from cycle r + 1, and the table then being sent never gets its ``last``. A write
   held by the load is lost with the reset, like any write in flight. No load
