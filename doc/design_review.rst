@@ -3,9 +3,12 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. A second reading of the plan
-against the requirements added the rows S1 to S4. Each row gives the failing
-case, its severity, the fix now in the design, and the test or run that
-covers it. A row whose covering test does not exist yet says so.
+against the requirements added the rows S1 to S4. The later change that moved
+the window and pulse tables out of the frame bank onto a one-tap-per-cycle
+load was reviewed the same way from its specification alone, which gave the
+rows T1 to T4. Each row gives the failing case, its severity, the fix now in
+the design or the reason for none, and the test or run that covers it. A row
+whose covering test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -170,3 +173,53 @@ covers it. A row whose covering test does not exist yet says so.
        the new pulse.
      - top-level run ``tb_top:relock`` (new pulse at a random offset, no DAC
        valid between the flush and the new lock)
+   * - T1
+     - Frame f has W = 32 with a 32-tap table, frame f + 1 has W = 64 with a
+       64-tap table, and the first symbol of frame f + 1 overlaps the last of
+       frame f. The falling window comes from the old table read with the new
+       W, so for j < 32 it reads the old table's unused taps (0) and the old
+       suffix is cut, and for j = 32 to 48 the weights sum to up to 1.54, so
+       full-scale samples saturate.
+     - medium
+     - No change to the rule, which keeps each symbol on its own frame's
+       table. The specification states that the overlap weights across a
+       change of table or W need not sum to 1, that samples past full scale
+       saturate, and what software should keep. Listed in the known issues.
+     - top-level runs ``tb_top:win_table`` and ``tb_top:win_change``, unit
+       runs ``tb_cpw:switch_w64`` and ``tb_cpw:switch_w24`` (the rule itself,
+       sample by sample)
+   * - T2
+     - A relock whose new pulse comes within about 200 cycles, with CFR on.
+       Old-frame samples still in the CFR stages meet the lock, which clears
+       the marker flags, so a peak just before the lock takes its excess
+       from the new threshold and its pulse from the latest bank, and with
+       ADVANCE within about 45 cycles of ADVANCE_MAX the first commit after
+       the lock loads the bank that an old pulse still reads.
+     - medium
+     - Not fixed in this release. Only the samples of the old frame that
+       drain through the CFR right after such a relock are affected. Listed
+       in the known issues.
+     - none yet; unit runs ``tb_cfr:cfr_reload_s0`` and
+       ``tb_cfr:cfr_reload_s1`` cover a load during a relock without old
+       samples in flight
+   * - T3
+     - A relock that locks again within about 130 cycles of a commit brings
+       the next commit into the table load of the one before, so the load
+       starts again. The specification said this could not happen and put a
+       held table write's update at k + 194, inside the new load.
+     - low
+     - The register file already holds a table write until the last load
+       ends. The specification now says so, and states that a restarted load
+       replaces the one before at the CP unit.
+     - unit run ``tb_regs:regs_load`` (commits that restart a load after 1,
+       191, 192 and 193 cycles) and ``tb_regs:regs_load_write``
+   * - T4
+     - Writes are served one at a time, so a doorbell written right behind a
+       table write held by a load waits up to about 194 cycles, which the
+       architecture notes denied. A doorbell close to its deadline can turn
+       late.
+     - low
+     - The architecture notes now say so and ask software to ring
+       time-critical doorbells before writing the next frame's tables.
+     - unit run ``tb_regs:regs_load_write`` (a non-table write behind a held
+       one)
