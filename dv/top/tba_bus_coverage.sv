@@ -1,4 +1,3 @@
-// Functional coverage of the AXI4 master, the register port and the block reset
 module tba_bus_coverage
   import tba_pkg::*;
 (

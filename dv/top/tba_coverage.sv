@@ -1,4 +1,3 @@
-// Functional coverage of the test plan, sampled by the environment on the events it checks
 class tba_coverage;
   typedef enum int {
     ZERO_NONE,

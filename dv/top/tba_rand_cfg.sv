@@ -1,4 +1,3 @@
-// A frame bank drawn at random within the limits of the specification
 class tba_rand_cfg extends tba_cfg;
   localparam longint NCO_HALF = 64'sd2147483648;  // fs / 2 = 61.44 MHz as a phase step
   localparam longint RB_HALF = 64'sd3145728;  // 90 kHz, half of one RB, as a phase step

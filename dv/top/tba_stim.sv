@@ -1,4 +1,3 @@
-// Rings, descriptor timing and commit time of one constrained-random run
 class tba_stim;
   localparam int N_EVENTS = 3;
 

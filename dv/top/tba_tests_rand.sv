@@ -1,4 +1,3 @@
-// Constrained-random test programs of the top-level testbench
 class tba_tests_rand;
   tba_env       env;
   tba_rand_cfg  banks[2];

@@ -1,4 +1,3 @@
-// Full-load timing runs over many frames and their short CI version
 class tba_timing_tests;
   tba_env   env;
   tba_tests tests;
