@@ -58,7 +58,8 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs, in order:
+It runs lint and elab, then the tests, the proofs and the mutants side by
+side, and last the coverage report:
 
 | Target | What it does |
 |---|---|
@@ -67,7 +68,7 @@ It runs, in order:
 | `make test` | the model self-tests, then every unit and top-level testbench in the team's simulator and again in Verilator from a random initial state, with coverage counting |
 | `make coverage` | line and branch coverage of the RTL merged over all passing Verilator runs, unit and top level, against 90 %, and the test plan's covergroup bins |
 | `make formal` | SymbiYosys proofs of the page allocator and of the scheduler's progress |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, and the three deliberate test bugs of `dv/mutants/test_bugs.tsv` against `tb_top:full_load_short` |
 
 Before a release, `make timing20` runs the two 20-frame timing runs and two
 relock runs, `make synth` synthesizes the whole design and reports its
@@ -85,12 +86,14 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Target | Figure | Make target |
 |---|---|---|
 | Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.1 to 70.2 dB per antenna (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
+| Per-symbol and per-sample error, CFR bypassed, every top-level accuracy run | every symbol above its floor (error power at most 4.1 LSB^2), largest sample error 4.0 LSB (at most 9.5 LSB) | `make test` (`tb_top:*` with `check_accuracy.py`) |
 | CFR at an 8 dB threshold | PAPR at 1e-4 8.03 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.40 % per carrier (at most 5 %) | `make test` (`tb_top:cfr_papr`) |
 | Timing over 20 frames at full load, read latency random up to 2 us | FDD with all eight streams sending: 98,410,077 cycles from the lock, 2,607 and 2,603 symbols per stream on carriers 0 and 1, every sample within its bounds, worst symbol 68.70 dB, all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, all error counters 0 | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
-| Storage | 1,071,720 bits (at most 1.1 Mbit) | `make synth` |
-| Synthesis of the whole design at the slow corner | 260,406 cells, +1 ps estimated setup slack at 491.52 MHz | `make synth` |
-| Unit layouts at both corners | 11 of 12 units meet setup and hold; `tba_cpw` misses hold (see known issues) | `make pnr` |
+| Storage | 1,071,738 bits (at most 1.1 Mbit) | `make synth` |
+| Synthesis of the whole design at the slow corner | 282,010 cells, +8 ps estimated setup slack at 491.52 MHz | `make synth` |
+| Unit layouts at both corners | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
 | Routed netlists against RTL | all 12 units proved equal | `make equiv` |
+| Synthesized top at gate level | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
 | Line and branch coverage of the RTL (unit and top-level runs merged) | 83.8 % of lines (target missed, see known issues), 92.9 % of branches (at least 90 %) | `make coverage` |
 | Cover bins of the test plan | 71 of 75 hit, the other 4 listed with their reasons | `make coverage` |
 | Proofs | page allocator and scheduler progress proved by k-induction | `make formal` |
