@@ -62,13 +62,7 @@ def main(argv):
         print("RESULT: FAIL %s" % error)
         return 1
     print_tables(rows)
-    for line in failures:
-        print("FAIL: %s" % line)
-    if failures:
-        print("RESULT: FAIL %d problems" % len(failures))
-        return 1
-    print("RESULT: PASS")
-    return 0
+    return sc.verdict(failures)
 
 
 if __name__ == "__main__":

@@ -2,6 +2,7 @@ import sys
 
 import numpy as np
 
+import sample_check as sc
 import tba_model as tm
 
 PAPR_TARGET_DB = 8.5
@@ -85,13 +86,7 @@ def main(argv):
     print("%-4s %4s %8s %10s" % ("ant", "car", "symbols", "EVM (%)"))
     for ant, car, symbols, figure in evm_rows:
         print("%-4d %4d %8d %10.3f" % (ant, car, symbols, 100 * figure))
-    for line in failures:
-        print("FAIL: %s" % line)
-    if failures:
-        print("RESULT: FAIL %d problems" % len(failures))
-        return 1
-    print("RESULT: PASS")
-    return 0
+    return sc.verdict(failures)
 
 
 if __name__ == "__main__":

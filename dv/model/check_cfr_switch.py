@@ -84,13 +84,7 @@ def main(argv):
                                                         "%d %d" % tuple(peaks),
                                                         "%d %d" % tuple(skips),
                                                         "%d %d" % tuple(near), ambiguous))
-    for line in failures:
-        print("FAIL: %s" % line)
-    if failures:
-        print("RESULT: FAIL %d problems" % len(failures))
-        return 1
-    print("RESULT: PASS")
-    return 0
+    return sc.verdict(failures)
 
 
 if __name__ == "__main__":

@@ -222,3 +222,14 @@ def describe_worst(tally):
             tally.ant, MIN_SYMBOL_SAMPLES)
     return ("antenna %d: worst symbol %s, SNR %.2f dB (floor %.2f dB), largest error %.1f LSB"
             % (tally.ant, worst.name(), worst.snr(), worst.floor(), worst.max_error))
+
+
+def verdict(failures):
+    """Prints the failures and the closing line, and returns the exit code."""
+    for line in failures:
+        print("FAIL: %s" % line)
+    if failures:
+        print("RESULT: FAIL %d problems" % len(failures))
+        return 1
+    print("RESULT: PASS")
+    return 0

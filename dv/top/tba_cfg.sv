@@ -131,6 +131,18 @@ class tba_cfg;
     end
   endfunction
 
+  // IFFT shift schedule per RB count from the interface specification
+  static function bit [10:0] shift_for(int unsigned rb);
+    case (rb)
+      6: return 11'h350;
+      15: return 11'h361;
+      25: return 11'h2D1;
+      50: return 11'h35A;
+      75: return 11'h353;
+      default: return 11'h2AD;
+    endcase
+  endfunction
+
   function bit [19:0] tdd_word();
     bit [19:0] w;
     foreach (tdd[i]) w[2*i+:2] = tdd[i];

@@ -115,6 +115,18 @@ class tba_env;
     else $display("[env] REG_ID read in the first cycle after reset: %h", id);
   endtask
 
+  // Writes the next frame bank and commits it early in frame 0, then checks
+  // that the commit was taken at the first frame boundary
+  task commit_next(tba_cfg next);
+    bit [31:0] v;
+    wait_until(model.frame_start(0) + 20000);
+    sw.write_bank(next);
+    sw.commit();
+    wait_until(model.frame_start(1) - tba_pkg::L_OUT - tba_pkg::LOOKAHEAD + 100);
+    bus.rd(tba_pkg::REG_STATUS, v);
+    if (v[1]) error("commit still pending after the frame boundary");
+  endtask
+
   task wait_until(longint cycle);
     while (ctl.cycle < cycle) @(negedge ctl.clk);
   endtask

@@ -162,18 +162,6 @@ class tba_rand_cfg extends tba_cfg;
     return w;
   endfunction
 
-  // IFFT shift schedule per RB count from the interface specification
-  static function bit [10:0] shift_for(int unsigned rb);
-    case (rb)
-      6: return 11'h350;
-      15: return 11'h361;
-      25: return 11'h2D1;
-      50: return 11'h35A;
-      75: return 11'h353;
-      default: return 11'h2AD;
-    endcase
-  endfunction
-
   function longint limit(int c);
     return NCO_HALF - RB_HALF * longint'(n_rb[c]);
   endfunction

@@ -21,18 +21,6 @@ class tba_tests;
     return c;
   endfunction
 
-  // IFFT shift schedule per RB count from the interface specification
-  function bit [10:0] shift_for(int n_rb);
-    case (n_rb)
-      6: return 11'h350;
-      15: return 11'h361;
-      25: return 11'h2D1;
-      50: return 11'h35A;
-      75: return 11'h353;
-      default: return 11'h2AD;
-    endcase
-  endfunction
-
   // 8 dB above the expected RMS of the sum of the enabled carriers
   function int thresh_8db(tba_cfg c);
     real rms = 0.0;
@@ -96,7 +84,7 @@ class tba_tests;
         cfg.car_en = '{1, 1};
         for (int c = 0; c < 2; c++) begin
           cfg.n_rb[c] = rb_list[$urandom_range(5)];
-          cfg.fft_shift[c] = shift_for(cfg.n_rb[c]);
+          cfg.fft_shift[c] = tba_cfg::shift_for(cfg.n_rb[c]);
           cfg.cp_mask[c] = 10'($urandom);
           cfg.nco[c] = $urandom_range(32'h6000_0000) - 32'h3000_0000;
           for (int a = 0; a < 4; a++) cfg.gain[2*a+c] = 16'($urandom_range(16'h8000, 16'h6000));
@@ -115,7 +103,7 @@ class tba_tests;
         // an odd RB count puts the middle RB across DC
         cfg.car_en = '{1, 1};
         cfg.n_rb = '{75, 15};
-        cfg.fft_shift = '{shift_for(75), shift_for(15)};
+        cfg.fft_shift = '{tba_cfg::shift_for(75), tba_cfg::shift_for(15)};
         cfg.nco[0] = 32'h0800_0000;
         cfg.nco[1] = 32'hF000_0000;
         env.end_at_middle = 1;
@@ -346,7 +334,7 @@ class tba_tests;
     cfg2 = base_cfg();
     cfg2.car_en = '{1, 1};
     cfg2.n_rb = '{25, 100};
-    cfg2.fft_shift = '{shift_for(25), shift_for(100)};
+    cfg2.fft_shift = '{tba_cfg::shift_for(25), tba_cfg::shift_for(100)};
     cfg2.cp_mask[0] = 10'b00_0000_0010;
     env.sw.write_config(cfg2);
     env.sw.commit();
@@ -413,7 +401,7 @@ class tba_tests;
     longint boundary;
     cfg.car_en = '{1, 1};
     cfg.n_rb = '{6, 100};
-    cfg.fft_shift[0] = shift_for(6);
+    cfg.fft_shift[0] = tba_cfg::shift_for(6);
     cfg.tdd = '{2'd0, 2'd1, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2};
     cfg.dwpts_norm = 24144;
     next = cfg.copy();
@@ -483,7 +471,7 @@ class tba_tests;
     cfg2 = base_cfg();
     cfg2.car_en = '{1, 1};
     cfg2.n_rb = '{50, 75};
-    cfg2.fft_shift = '{shift_for(50), shift_for(75)};
+    cfg2.fft_shift = '{tba_cfg::shift_for(50), tba_cfg::shift_for(75)};
     cfg2.cp_mask[1] = 10'b11_1111_1111;
     cfg2.set_window(0, 8);
     env.ant_mode = '{0, 0, 0, 0};
@@ -764,7 +752,6 @@ class tba_tests;
   // table. "delay": antenna delays grow, shrink by a little and by a lot.
   task frame_change(tba_cfg cfg, string kind, output longint p);
     tba_cfg next;
-    bit [31:0] v;
     cfg.car_en = '{1, 1};
     cfg.tdd = '{2'd0, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd0};
     cfg.nco[0] = 32'hF000_0000;
@@ -785,12 +772,7 @@ class tba_tests;
         env.post_all(cc, p + length + 100000);
       join_none
     end
-    env.wait_until(env.model.frame_start(0) + 20000);
-    env.sw.write_bank(next);
-    env.sw.commit();
-    env.wait_until(env.model.frame_start(1) - tba_pkg::L_OUT - tba_pkg::LOOKAHEAD + 100);
-    env.bus.rd(tba_pkg::REG_STATUS, v);
-    if (v[1]) env.error("commit still pending after the frame boundary");
+    env.commit_next(next);
   endtask
 
   // METERS

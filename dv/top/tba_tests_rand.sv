@@ -209,8 +209,8 @@ class tba_tests_rand;
       else env.error($sformatf("%s: gain %0d is %04h", tag, i, cfg.gain[i]));
 
     a_derived : assert (cfg.car_en[0] && cfg.car_en[1] && cfg.cfr_bypass == 2'b11 &&
-                        cfg.fft_shift[0] == tba_rand_cfg::shift_for(cfg.n_rb[0]) &&
-                        cfg.fft_shift[1] == tba_rand_cfg::shift_for(cfg.n_rb[1]))
+                        cfg.fft_shift[0] == tba_cfg::shift_for(cfg.n_rb[0]) &&
+                        cfg.fft_shift[1] == tba_cfg::shift_for(cfg.n_rb[1]))
     else env.error($sformatf("%s: enables, CFR bypass or IFFT shifts not as drawn", tag));
 
     if (cfg.prev != null) begin

@@ -40,18 +40,6 @@ class tba_table_tests;
       end
   endtask
 
-  // Writes the next frame's bank after the first commit and checks that it
-  // was taken at the first frame boundary
-  task commit_next(tba_cfg next);
-    bit [31:0] v;
-    env.wait_until(env.model.frame_start(0) + 20000);
-    env.sw.write_bank(next);
-    env.sw.commit();
-    env.wait_until(env.model.frame_start(1) - tba_pkg::L_OUT - tba_pkg::LOOKAHEAD + 100);
-    env.bus.rd(tba_pkg::REG_STATUS, v);
-    if (v[1]) env.error("commit still pending after the frame boundary");
-  endtask
-
   // STREAM CHECK
   // Both carriers at full load with W = 32 on carrier 1 and delays 0, 63, 17,
   // 40, checked piece by piece by the stream checker.
@@ -87,7 +75,7 @@ class tba_table_tests;
     next.set_window(1, 16);
     length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + tba_pkg::FRAME_CYC + 16 * 30720 + 60000);
     setup(cfg, length, p, next);
-    commit_next(next);
+    env.commit_next(next);
     env.wait_until(p + length);
     env.finish(p, p + length);
   endtask
@@ -114,7 +102,7 @@ class tba_table_tests;
     next.set_cfr_pulse(31, 0.10);
     length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + tba_pkg::FRAME_CYC + 16 * 30720 + 60000);
     setup(cfg, length, p, next);
-    commit_next(next);
+    env.commit_next(next);
     env.wait_until(p + length);
     env.finish(p, p + length);
   endtask

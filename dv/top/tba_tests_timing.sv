@@ -97,7 +97,7 @@ class tba_timing_tests;
     // settings
     cfg.car_en = '{1, 1};
     cfg.n_rb = '{100, 100};
-    cfg.fft_shift = '{tests.shift_for(100), tests.shift_for(100)};
+    cfg.fft_shift = '{tba_cfg::shift_for(100), tba_cfg::shift_for(100)};
     cfg.nco[0] = 32'hEC00_0000;
     cfg.nco[1] = 32'h1400_0000;
     for (int c = 0; c < 2; c++) begin
