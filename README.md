@@ -86,7 +86,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Target | Figure | Make target |
 |---|---|---|
 | Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.1 to 70.2 dB per antenna (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
-| Per-symbol and per-sample error, CFR bypassed, every top-level accuracy run | every symbol above its floor (error power at most 4.1 LSB^2), largest sample error 4.0 LSB (at most 9.5 LSB) | `make test` (`tb_top:*` with `check_accuracy.py`) |
+| Per-symbol and per-sample error, CFR bypassed, every top-level accuracy run | every symbol above its floor (error power at most 4.1 LSB^2, worst 1.19), largest sample error 4.2 LSB (at most 9.5 LSB) over the CI runs of both simulators | `make test` (`tb_top:*` with `check_accuracy.py`) |
 | CFR at an 8 dB threshold | PAPR at 1e-4 8.03 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.40 % per carrier (at most 5 %) | `make test` (`tb_top:cfr_papr`) |
 | Timing over 20 frames at full load, read latency random up to 2 us | FDD with all eight streams sending: 98,410,077 cycles from the lock, 2,607 and 2,603 symbols per stream on carriers 0 and 1, every sample within its bounds, worst symbol 68.70 dB, all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, all error counters 0 | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
 | Storage | 1,071,738 bits (at most 1.1 Mbit) | `make synth` |
