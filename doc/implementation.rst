@@ -64,10 +64,11 @@ Total                                        1,071,738
 ================================  =========  ==========
 
 The total is within the limit by 28,262 bits. Moving the window and pulse
-tables out of the frame bank kept the count level: the register file lost
-its committed copy of both tables (4,045 flip-flops fewer), while the CP unit
-gained a second window bank per carrier (2,104) and the CFR a second pulse
-bank with per-stage, per-antenna settings (1,896). The 118 macros (99
+tables out of the frame bank left the count almost level, 18 bits above the
+1,071,720 before the change: the register file lost its committed copy of
+both tables (4,045 flip-flops fewer), while the CP unit gained a second
+window bank per carrier (2,104) and the CFR a second pulse bank with
+per-stage, per-antenna settings (1,896). The 118 macros (99
 fakeram7_256x32, 14 fakeram7_64x256 and 5 fakeram7_128x64) hold 1,081,344
 bits. Flip-flops are about 31,000 over the 40,000 of the architecture's
 budget, and the margin left is small.
