@@ -11,16 +11,6 @@ reason.
 
    * - Item
      - Reason
-   * - ``tb_top:relock`` fails in Verilator
-     - With Verilator's seed 11 the relock command takes effect in cycle
-       217,293, and 361 cycles later the assertion ``a_slot_cadence`` of
-       ``tba_dac`` fails: the port missed its slot while antenna samples
-       kept arriving. Zero and random initial states fail alike. The team's
-       simulator passes the same run with the relock forced into the same
-       cycle, so the two simulators differ here and the cause, in the design
-       or in the assertion, has not been found. The run stays in the suite
-       and is listed in ``dv/known_failures.txt``. The cover bin of a relock
-       to a new phase is therefore not counted in CI.
    * - CI wall time above half an hour
      - ``make ci`` (``.ci/run``) took 41.5 minutes on 8 cores before its
        coverage step, against the aim of 30. The two simulators, the proofs

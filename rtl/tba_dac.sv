@@ -229,14 +229,12 @@ module tba_dac
       o_dac_valid |=> !o_dac_valid ##1 !o_dac_valid ##1 !o_dac_valid)
   else $error("tba_dac: port valid closer than four cycles");
 
+  // The next word goes out only if all four antennas of its sample arrive,
+  // so the check waits for antennas 2 and 3 before it asks for the slot
   a_slot_cadence :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_dac_valid && $past(
-      i_beat.valid, 2
-  ) && i_beat.valid && $past(
-      i_beat.valid, 1
-  ) && $past(
-      i_beat.valid, 3
-  )) |-> ##4 o_dac_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_dac_valid && $past(i_beat.valid, 3) && $past(i_beat.valid, 2) && $past(i_beat.valid, 1) &&
+       i_beat.valid) ##1 i_beat.valid ##1 i_beat.valid |-> ##2 o_dac_valid)
   else $error("tba_dac: port valid missed its slot while samples arrive");
 
   a_antenna_order :
