@@ -95,7 +95,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Routed netlists against RTL | all 12 units proved equal | `make equiv` |
 | Synthesized top at gate level | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
 | Line and branch coverage of the RTL (unit and top-level runs merged) | 94.0 % of lines (2,716 of 2,890), 94.9 % of branches (3,455 of 3,642), at least 90 % | `make coverage` |
-| Cover bins of the test plan | 70 of 75 hit in CI, the other 5 listed with their reasons (two of them reached by the release runs) | `make coverage` |
+| Cover bins of the test plan | 71 of 75 hit in CI, the other 4 listed with their reasons (two of them reached by the release runs) | `make coverage` |
 | Proofs | page allocator and scheduler progress proved by k-induction | `make formal` |
 | Mutants | of 30 deliberate faults, 28 caught by their tests, 1 proved equivalent, 1 waived with its reason; the 3 deliberate test bugs of the timing checks all caught by `tb_top:full_load_short` | `make mutants` |
 | Relock to the old pulse train and to one cycle off it | both pass the accuracy check after the second lock, worst symbol 70.09 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
