@@ -94,7 +94,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Unit layouts at both corners | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
 | Routed netlists against RTL | all 12 units proved equal | `make equiv` |
 | Synthesized top at gate level | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
-| Line and branch coverage of the RTL (unit and top-level runs merged) | 94.0 % of lines (2,716 of 2,890), 94.9 % of branches (3,455 of 3,642), at least 90 % | `make coverage` |
+| Line and branch coverage of the RTL (unit and top-level runs merged) | 94.5 % of lines (2,731 of 2,890), 95.6 % of branches (3,481 of 3,642), at least 90 % | `make coverage` |
 | Cover bins of the test plan | 71 of 75 hit in CI, the other 4 listed with their reasons (two of them reached by the release runs) | `make coverage` |
 | Proofs | page allocator and scheduler progress proved by k-induction | `make formal` |
 | Mutants | of 30 deliberate faults, 28 caught by their tests, 1 proved equivalent, 1 waived with its reason; the 3 deliberate test bugs of the timing checks all caught by `tb_top:full_load_short` | `make mutants` |
