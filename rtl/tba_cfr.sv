@@ -140,6 +140,27 @@ module tba_cfr
         pulse_wr |-> !g_stage[s].u_stage.bank_busy[fill])
     else $error("tba_cfr: pulse load writes bank %0d while stage %0d uses it", fill, s);
   end
+
+  // A pulse stalls when its stream stops and the lock clears it, so a
+  // generator can still be set at a lock. What the relock drain must leave
+  // is a unit with no sample in it, which holds once no sample has entered
+  // for CFR_LAT cycles.
+  localparam int unsigned IDLE_W = $clog2(CFR_LAT + 1);
+  logic [IDLE_W-1:0] idle_r;  // cycles since the last input sample
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r <= IDLE_W'(CFR_LAT);
+    end else if (i_beat.valid) begin
+      idle_r <= '0;
+    end else if (idle_r != IDLE_W'(CFR_LAT)) begin
+      idle_r <= idle_r + 1'b1;
+    end
+  end
+
+  a_lock_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lock |-> (idle_r == IDLE_W'(CFR_LAT)))
+  else $error("tba_cfr: lock with samples in flight, the last one %0d cycles ago", idle_r);
 `endif
 
 endmodule

@@ -59,6 +59,7 @@ package tba_pkg;
   localparam int unsigned DAC_LAT = 2;
   localparam int unsigned L_OUT = 3 + DUC_LAT + MIX_LAT + CFR_LAT + DAC_LAT;
   localparam int unsigned TIMER_LEAD = 32;  // least lead of the first record time after a lock
+  localparam int unsigned FLUSH_DRAIN = 1024;  // cycles after a relock with flush busy ignored
   localparam int unsigned ADVANCE_MAX = FRAME_CYC - LOOKAHEAD - L_OUT - TIMER_LEAD;
   localparam logic [10:0] FFT_SHIFT_DEFAULT = 11'h2AD;
 

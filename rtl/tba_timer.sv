@@ -33,7 +33,8 @@ module tba_timer
   localparam int unsigned LEN_W = 12;  // symbol length in Ts
   localparam int unsigned REC_LAT = 4;  // symbol match to o_rec_valid
   localparam int unsigned COMMIT_LEAD = 16;  // o_commit at record time F - COMMIT_LEAD
-  localparam int unsigned FLUSH_IGNORE = 2;  // cycles of flush_busy ignored after o_flush
+  localparam int unsigned DRAIN_W = $clog2(FLUSH_DRAIN + 1);
+  localparam int unsigned ANT_DELAY_CYC = CYC_PER_DAC * 63;  // longest antenna delay
 
   localparam logic [POS_W-1:0] FRAME_LAST = POS_W'(FRAME_CYC - 1);
   localparam logic [SF_POS_W-1:0] SF_LAST = SF_POS_W'(SUBFRAME_CYC - 1);
@@ -133,8 +134,8 @@ module tba_timer
   // STATE
   timer_state_e                state_r;
   timer_state_e                state_nxt;
-  logic         [         1:0] flush_cnt_r;
-  logic         [         1:0] flush_cnt_nxt;
+  logic         [ DRAIN_W-1:0] flush_cnt_r;
+  logic         [ DRAIN_W-1:0] flush_cnt_nxt;
   logic                        flush_r;
   logic                        lock;
   logic                        relock;
@@ -192,6 +193,9 @@ module tba_timer
   assign relock = i_relock && (state_r != ST_FLUSH);
   assign lock   = (state_r == ST_UNLOCKED) && i_frame_pulse && !i_relock;
 
+  // The flush ignores i_flush_busy for FLUSH_DRAIN cycles. flush_busy covers
+  // only the units up to the CP unit, and the old stream must also leave the
+  // DUC, mixer, antenna delay and peak cancellation before the next lock.
   always_comb begin
     state_nxt     = state_r;
     flush_cnt_nxt = flush_cnt_r;
@@ -208,8 +212,8 @@ module tba_timer
         ST_LOCKED: begin
         end
         ST_FLUSH: begin
-          if (flush_cnt_r != 2'(FLUSH_IGNORE)) begin
-            flush_cnt_nxt = flush_cnt_r + 2'd1;
+          if (flush_cnt_r != DRAIN_W'(FLUSH_DRAIN)) begin
+            flush_cnt_nxt = flush_cnt_r + 1'b1;
           end else if (!i_flush_busy) begin
             state_nxt = ST_UNLOCKED;
           end
@@ -515,6 +519,8 @@ module tba_timer
     else $fatal(1, "tba_timer: the frame bank must change before the first record reads it");
     assert (COMMIT_LEAD + 2 <= TIMER_LEAD)
     else $fatal(1, "tba_timer: the first commit point must follow the lock");
+    assert (FLUSH_DRAIN > 2 + L_OUT + ANT_DELAY_CYC)
+    else $fatal(1, "tba_timer: the relock drain is shorter than the back end");
   end
 
   a_state_legal :
@@ -525,6 +531,9 @@ module tba_timer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_sof |-> o_locked);
   a_commit_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> o_locked);
+  a_drain_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_FLUSH) && (state_nxt != ST_FLUSH) |-> (flush_cnt_r == DRAIN_W'(FLUSH_DRAIN)));
   a_flush_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |=> !o_flush);
   a_lock_pulse :
