@@ -152,11 +152,14 @@ module tb_timer;
   int     n_lock;
 
   // stimulus schedule
-  longint pulse_at      [$];
+  longint pulse_at        [$];
   longint relock_at;
+  longint relock2_at;
   longint busy_from;
   longint busy_to;
-  longint req_at        [$];
+  longint req_at          [$];
+  longint lock_seen       [$];
+  longint exp_relock_lock;
 
   // model of the lock and the time base
   typedef enum int {
@@ -274,15 +277,17 @@ module tb_timer;
     int dwe;
     longint p0;
     string pat;
-    bank          = base_cfg();
-    advance       = ADVANCE_W'(ADVANCE_MAX);
-    sfn_init      = 10'd1020;
-    relock_at     = -1;
-    busy_from     = -1;
-    busy_to       = -1;
-    exp_pulse_err = 0;
-    exp_n_commit  = -1;
-    p0            = 100;
+    bank            = base_cfg();
+    advance         = ADVANCE_W'(ADVANCE_MAX);
+    sfn_init        = 10'd1020;
+    relock_at       = -1;
+    relock2_at      = -1;
+    busy_from       = -1;
+    busy_to         = -1;
+    exp_relock_lock = -1;
+    exp_pulse_err   = 0;
+    exp_n_commit    = -1;
+    p0              = 100;
     pulse_at.push_back(p0);
     pulse_at.push_back(p0 + FRAME_CYC);
     pulse_at.push_back(p0 + 2 * FRAME_CYC);
@@ -342,7 +347,7 @@ module tb_timer;
         bank.cp_ext_mask[0] = 10'b1000000000;
       end
       "relock": begin
-        // relock in the first frame, a pulse while flushing, then lock again
+        // relock in the first frame, pulses while flushing, then lock again
         pulse_at.delete();
         pulse_at.push_back(p0);
         relock_at = p0 + 500_000;
@@ -350,21 +355,25 @@ module tb_timer;
         busy_to   = relock_at + 40;
         pulse_at.push_back(relock_at + 10);
         pulse_at.push_back(relock_at + 1000);
-        pulse_at.push_back(relock_at + 1000 + FRAME_CYC);
-        run_end = relock_at + 1000 + 37 + 700_000;
+        pulse_at.push_back(relock_at + FLUSH_DRAIN + 200);
+        pulse_at.push_back(relock_at + FLUSH_DRAIN + 200 + FRAME_CYC);
+        exp_relock_lock = relock_at + FLUSH_DRAIN + 200;
+        run_end = relock_at + FLUSH_DRAIN + 200 + 37 + 700_000;
       end
       "relock_late": begin
         // flush busy rises only at the first cycle it is looked at
         pulse_at.delete();
         pulse_at.push_back(p0);
         relock_at = p0 + 300_000;
-        busy_from = relock_at + 3;
-        busy_to   = relock_at + 20;
+        busy_from = relock_at + FLUSH_DRAIN + 1;
+        busy_to   = relock_at + FLUSH_DRAIN + 20;
         pulse_at.push_back(relock_at + 3);
-        pulse_at.push_back(relock_at + 4);
-        pulse_at.push_back(relock_at + 21);
-        pulse_at.push_back(relock_at + 22);
-        run_end = relock_at + 22 + 32 + 300_000;
+        pulse_at.push_back(relock_at + FLUSH_DRAIN + 1);
+        pulse_at.push_back(relock_at + FLUSH_DRAIN + 2);
+        pulse_at.push_back(relock_at + FLUSH_DRAIN + 21);
+        pulse_at.push_back(relock_at + FLUSH_DRAIN + 22);
+        exp_relock_lock = relock_at + FLUSH_DRAIN + 22;
+        run_end = relock_at + FLUSH_DRAIN + 22 + 32 + 300_000;
       end
       "relock_idle": begin
         // relock with nothing to flush, then a pulse in the first free cycle
@@ -372,7 +381,37 @@ module tb_timer;
         pulse_at.push_back(p0);
         relock_at = p0 + 200_000;
         pulse_at.push_back(relock_at + 4);
-        run_end = relock_at + 4 + 32 + 300_000;
+        pulse_at.push_back(relock_at + FLUSH_DRAIN + 2);
+        exp_relock_lock = relock_at + FLUSH_DRAIN + 2;
+        run_end = relock_at + FLUSH_DRAIN + 2 + 32 + 300_000;
+      end
+      "drain": begin
+        // Busy from +BUSY_FROM to +BUSY_TO after the relock (none if BUSY_TO
+        // is below BUSY_FROM), a second relock at +RELOCK2, pulses in the last
+        // drain cycle and in the three cycles up to +LOCK, where the lock must
+        // happen.
+        int busy_from_rel;
+        int busy_to_rel;
+        int relock2_rel;
+        int lock_rel;
+        if (!$value$plusargs("BUSY_FROM=%d", busy_from_rel)) busy_from_rel = 1;
+        if (!$value$plusargs("BUSY_TO=%d", busy_to_rel)) busy_to_rel = 0;
+        if (!$value$plusargs("RELOCK2=%d", relock2_rel)) relock2_rel = -1;
+        if (!$value$plusargs("LOCK=%d", lock_rel)) $fatal(1, "drain needs +LOCK");
+        pulse_at.delete();
+        pulse_at.push_back(p0);
+        relock_at = p0 + 200_000;
+        if (busy_to_rel >= busy_from_rel) begin
+          busy_from = relock_at + busy_from_rel;
+          busy_to   = relock_at + busy_to_rel;
+        end
+        if (relock2_rel > 0) relock2_at = relock_at + relock2_rel;
+        pulse_at.push_back(relock_at + FLUSH_DRAIN);
+        for (int d = 2; d >= 0; d--) begin
+          if (lock_rel - d > FLUSH_DRAIN) pulse_at.push_back(relock_at + lock_rel - d);
+        end
+        exp_relock_lock = relock_at + lock_rel;
+        run_end = relock_at + lock_rel + 32 + 300_000;
       end
       "commit_in": begin
         // request visible at the cut-off, record time F - 17: commits at frame 0
@@ -425,7 +464,7 @@ module tb_timer;
       frame_pulse = 1'b1;
       void'(pulse_at.pop_front());
     end
-    relock = (cyc == relock_at);
+    relock = (cyc == relock_at) || (cyc == relock2_at);
     // ADVANCE and SFN_INIT changes while locked have no effect
     if (test_name == "pulses" && cyc == 1000) begin
       advance  = ADVANCE_W'(12345);
@@ -462,6 +501,7 @@ module tb_timer;
       m_sfn0       = sfn_init;
       m_next_frame = 0;
       n_lock++;
+      lock_seen.push_back(cyc);
     end
     if (lock !== exp_lock) fail($sformatf("o_lock %0d, expected %0d", lock, exp_lock));
     if (locked !== (mstate == M_LOCKED || exp_lock)) fail($sformatf("o_locked %0d", locked));
@@ -516,7 +556,7 @@ module tb_timer;
       m_r    = cyc;
     end else if (exp_lock) begin
       mstate = M_LOCKED;
-    end else if (mstate == M_FLUSH && cyc >= m_r + 3 && !flush_busy) begin
+    end else if (mstate == M_FLUSH && cyc > m_r + FLUSH_DRAIN && !flush_busy) begin
       mstate = M_UNLOCKED;
     end
 
@@ -584,6 +624,11 @@ module tb_timer;
     if (exp_n_commit >= 0 && n_commit != exp_n_commit)
       fail($sformatf("%0d commits, expected %0d", n_commit, exp_n_commit));
     if (n_rec == 0) fail("no records");
+    // the lock after a relock, in the cycle each test names
+    if (exp_relock_lock >= 0) begin
+      if (lock_seen.size() != 2 || lock_seen[1] != exp_relock_lock)
+        fail($sformatf("locks at %p, expected the second at %0d", lock_seen, exp_relock_lock));
+    end
     $display(
         "%s: %0d cycles, %0d locks, %0d records (%0d tx, %0d last_tx), %0d sof, %0d commits, %0d pulse errors",
         test_name, cyc, n_lock, n_rec, n_tx, n_last, n_sof, n_commit, n_pulse_err);
