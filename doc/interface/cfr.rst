@@ -82,6 +82,12 @@ A commit comes at most once per frame and at least LOOKAHEAD cycles before
 the frame start reaches the output, so a load never writes a bank that a
 stage or a running pulse still uses. An assertion checks this.
 
+After a relock the timer drains the back end before the next lock, so the
+unit holds no sample at a lock and no pulse of the old stream runs into the
+new one. A pulse cut short when its stream stops is cleared by the lock, and
+the first commit after the lock finds both banks free. An assertion checks
+that no sample has entered the unit in the CFR_LAT cycles before a lock.
+
 Designing the pulse
 ~~~~~~~~~~~~~~~~~~~
 

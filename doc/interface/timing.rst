@@ -117,10 +117,17 @@ A relock pulse in cycle r (from ``CTRL.RELOCK``):
 
 - ``o_locked`` is low from r + 1 and ``o_flush`` is high in r + 1 only. No
   record, start of frame or commit is issued after cycle r.
-- The timer does not look at ``i_flush_busy`` in cycles r + 1 and r + 2. From
-  r + 3 on, the first cycle with ``i_flush_busy`` low ends the flush, and the
-  timer is unlocked from the next cycle. A unit that has anything to flush
-  must therefore raise its busy output by cycle r + 3.
+- The timer does not look at ``i_flush_busy`` in cycles r + 1 to
+  r + FLUSH_DRAIN, with FLUSH_DRAIN = 1,024. From r + FLUSH_DRAIN + 1 on, the
+  first cycle with ``i_flush_busy`` low ends the flush, and the timer is
+  unlocked from the next cycle. The earliest new lock is therefore in
+  r + FLUSH_DRAIN + 2. A unit that has anything to flush must raise its busy
+  output by cycle r + FLUSH_DRAIN + 1.
+- The drain covers the back end, which ``i_flush_busy`` does not. The last
+  beat of the old stream leaves the CP unit in cycle r + 2 and reaches the
+  DAC port L_OUT = 509 cycles later, plus up to 4 x 63 cycles of antenna
+  delay. Every sample of the old stream has therefore left the DAC unit, and
+  no peak-cancellation pulse of it is running, before the next lock.
 - A frame pulse before the flush ends is ignored, and so is a further relock.
 - The next pulse locks the timer exactly as after reset, with a new p, a new
   O0, ADVANCE and SFN_INIT taken again.
