@@ -387,7 +387,7 @@ module tba_cpw
       .i_synced   (s2_synced_r),
       .i_sof      (s2_sof_r),
       .i_first    (active2 && (s2_j_r == '0)),
-      .i_whole    (whole_r[s2_stream_r]),
+      .i_whole    (whole_r),
       .i_rise_tap (s3_rise_idx_r),
       .i_fall_tap (s3_fall_idx_r),
       .i_ramp_tap (s3_ramp_idx_r),

@@ -16,7 +16,7 @@ module tba_cpw_bank
     input  logic                     i_synced,    // a frame start was seen since the lock
     input  logic                     i_sof,       // sample 0 of a frame
     input  logic                     i_first,     // sample 0 of a symbol
-    input  logic                     i_whole,     // playing symbol was played from sample 0
+    input  logic    [  N_STREAM-1:0] i_whole,     // playing symbol was played from sample 0
     input  logic    [     TAP_W-1:0] i_rise_tap,  // stage 3
     input  logic    [     TAP_W-1:0] i_fall_tap,
     input  logic    [     TAP_W-1:0] i_ramp_tap,
@@ -94,60 +94,53 @@ module tba_cpw_bank
   // BANK IN FORCE PER STREAM
   // A stream takes its carrier's latest bank at its own sample 0 of every
   // frame, and follows it until the first frame start after a lock. A symbol
-  // keeps the bank it started with, and its successor reads the falling
-  // window from that bank. A symbol that missed its first samples has no
-  // successor overlap and uses the bank in force.
+  // keeps the bank it started with for all three reads, including the
+  // falling window on its predecessor's suffix. A symbol that missed its
+  // first samples has no overlap and uses the bank in force.
   logic [N_STREAM-1:0] force_r;
   logic [N_STREAM-1:0] symbol_r;
-  logic [N_STREAM-1:0] previous_r;
   logic                carrier2;
   logic                force2;
   logic                symbol2;
-  logic                previous2;
 
-  assign carrier2  = i_stream[0];
-  assign force2    = (!i_synced || i_sof) ? latest_r[carrier2] : force_r[i_stream];
-  assign symbol2   = (i_first || !i_whole) ? force2 : symbol_r[i_stream];
-  assign previous2 = i_first ? symbol_r[i_stream] : previous_r[i_stream];
+  assign carrier2 = i_stream[0];
+  assign force2   = (!i_synced || i_sof) ? latest_r[carrier2] : force_r[i_stream];
+  assign symbol2  = (i_first || !i_whole[i_stream]) ? force2 : symbol_r[i_stream];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      force_r    <= '0;
-      symbol_r   <= '0;
-      previous_r <= '0;
+      force_r  <= '0;
+      symbol_r <= '0;
     end else if (i_valid) begin
       force_r[i_stream] <= force2;
       if (i_first) begin
-        symbol_r[i_stream]   <= force2;
-        previous_r[i_stream] <= symbol_r[i_stream];
+        symbol_r[i_stream] <= force2;
       end
     end
   end
 
   logic [CPW_TABLE_W-1:0] symbol_table_r;
-  logic [CPW_TABLE_W-1:0] previous_table_r;
 
   always_ff @(posedge i_clk) begin
-    symbol_table_r   <= {carrier2, symbol2};
-    previous_table_r <= {carrier2, previous2};
+    symbol_table_r <= {carrier2, symbol2};
   end
 
   // COEFFICIENT READ
-  // Stage 3 picks table and low tap bits in each group of eight taps, stage
-  // 4 picks the group.
-  logic [READS-1:0][     GROUPS-1:0][CPW_COEF_W-1:0] group_r;
-  logic [READS-1:0][    GROUP_W-1:0]                 high_r;
-  logic [READS-1:0][ CPW_COEF_W-1:0]                 coef_r;
-  logic [READS-1:0][      TAP_W-1:0]                 tap3;
-  logic [READS-1:0][CPW_TABLE_W-1:0]                 table3;
+  // Stage 3 picks the symbol's table and the low tap bits in each group of
+  // eight taps, stage 4 picks the group.
+  logic [WIN_TAPS-1:0][CPW_COEF_W-1:0]                 table3;
+  logic [   READS-1:0][    GROUPS-1:0][CPW_COEF_W-1:0] group_r;
+  logic [   READS-1:0][   GROUP_W-1:0]                 high_r;
+  logic [   READS-1:0][CPW_COEF_W-1:0]                 coef_r;
+  logic [   READS-1:0][     TAP_W-1:0]                 tap3;
 
+  assign table3 = bank_r[symbol_table_r[1]][symbol_table_r[0]];
   assign tap3   = {i_ramp_tap, i_fall_tap, i_rise_tap};
-  assign table3 = {symbol_table_r, previous_table_r, symbol_table_r};
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < READS; k++) begin
       for (int h = 0; h < GROUPS; h++) begin
-        group_r[k][h] <= bank_r[table3[k][1]][table3[k][0]][GROUPS*h+32'(tap3[k][GROUP_W-1:0])];
+        group_r[k][h] <= table3[GROUPS*h+32'(tap3[k][GROUP_W-1:0])];
       end
       high_r[k] <= tap3[k][TAP_W-1:GROUP_W];
     end
@@ -197,13 +190,20 @@ module tba_cpw_bank
   else $error("tba_cpw: last flag on window tap %0d", i_tbl_wr.tap);
 
   // After the first frame start every stream of a carrier uses one bank, and
-  // a load may only write the other
+  // a load may only write the other. A symbol played from its sample 0 keeps
+  // its bank past the frame start, so that bank must be the latest too.
   for (genvar s = 0; s < N_STREAM; s++) begin : g_bank_free
     a_bank_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (load_valid_r && load_car_r[s%N_CAR] && i_synced)
         |-> (force_r[s] == latest_r[s%N_CAR]))
     else $error("tba_cpw: load writes the bank in force on stream %0d", s);
+
+    a_symbol_bank_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (load_valid_r && load_car_r[s%N_CAR] && i_synced && i_whole[s])
+        |-> (symbol_r[s] == latest_r[s%N_CAR]))
+    else $error("tba_cpw: load writes the bank of the playing symbol on stream %0d", s);
   end
 `endif
 
