@@ -56,9 +56,10 @@ CP (j < L) is read from index 2048 - L + j. Body index n lives in
   is exactly zero.
 - Zero and late symbols. The body reads as zero, and windowing still applies,
   so the previous symbol's suffix overlaps into the first W samples.
-- Windowing. W = min(``win_len``, 64). With the coefficient table c[i] of the
-  stream's carrier (u1.15), the rising window is r[i] = c[i] and the falling
-  window f[i] = c[W - 1 - i] for i < W. The first W samples are
+- Windowing. W = min(``win_len``, 64) of the symbol. With the symbol's own
+  coefficient table c[i] (u1.15, see Window table), the rising window is
+  r[i] = c[i] and the falling window f[i] = c[W - 1 - i] for i < W. The
+  first W samples are
 
   y[j] = round(r[j] x[j] + f[j] p[j]),
 
@@ -76,22 +77,19 @@ CP (j < L) is read from index 2048 - L + j. Body index n lives in
   floor((v + 2^14) / 2^15), round half up, then saturated to
   [-32768, 32767]. A sample with both overlap and ramp-down is rounded twice.
   Samples outside both keep their pool value exactly. There is no saturation
-  event. Within a frame, with r[i] + f[i] <= 1 and c[i] <= 1, no sample can
-  saturate. Across a frame start where the table or W changes, the weights
-  r_new[j] + f_old[j] of the overlap can sum to more or less than 1 (the
-  old table read with the new W), so software that changes either should
-  keep c_old[W - 1 - j] + c_new[j] close to 1 for the new W. Samples past 1
-  saturate.
+  event. With c[i] + c[W - 1 - i] <= 1 and c[i] <= 1 for i < W, no sample
+  saturates, at a frame start too.
 - Window table. Each stream takes the latest complete table of its carrier
   (see Table load) at its own sample 0 of every frame, and that table is in
   force until its sample 0 of the next frame. A symbol uses the table in
-  force at its first sample for its rising window and its ramp-down, and the
-  falling window on the previous symbol's suffix comes from the previous
-  symbol's table. When the table changes at a frame start, the first W
-  samples of the first symbol of the new frame are therefore
-  y[j] = round(r_new[j] x[j] + f_old[j] p[j]) with f_old[j] = c_old[W - 1 - j],
-  and the last symbol of the old frame, ramp-down included, uses only the
-  old table, even where it runs past the frame start.
+  force at its first sample for its rising window, its falling window on
+  the previous symbol's suffix and its ramp-down. The first W samples of
+  the first symbol of a new frame are therefore
+  y[j] = round(c_new[j] x[j] + c_new[W - 1 - j] p[j]), so a table with
+  c[i] + c[W - 1 - i] = 1 keeps the overlap weights summing to 1 across a
+  change of table or W. The last symbol of the old frame, ramp-down
+  included, uses only the old table, even where it runs past the frame
+  start.
 - Before the first frame start after a lock, the table in force is the
   latest complete one at each sample, a load being complete for samples
   shown 17 or more cycles after its last tap. A symbol taken too late to play its
@@ -118,7 +116,7 @@ The sender must keep these rules:
 - The bank being loaded must not be in use. While locked, a carrier can
   therefore take at most one load between two frame starts, and a load must
   not begin before every symbol that started in the previous frame has
-  ended and the first 64 samples of the symbol after it have been selected.
+  ended.
 - While unlocked, loads can follow each other at any rate.
 
 Page reads and frees
