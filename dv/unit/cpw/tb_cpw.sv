@@ -129,7 +129,10 @@ module tb_cpw;
   int bulk_frees = 0;
   longint flush_start = -1;
   longint flush_end = -1;
-  int switch_samples = 0;  // overlap samples whose two windows come from different loads
+  int switch_samples = 0;  // overlap samples whose predecessor played on another load
+  int unity_samples = 0;  // overlap samples checked against equal inputs
+  int sat_beats = 0;  // gated beats that saturated in the window
+  bit matched = 1'b0;  // raised cosines of 32 and 64 taps with equal full-scale overlap inputs
   int kept_samples = 0;  // samples whose symbol keeps a table no longer in force
   string test_name;
 
@@ -269,13 +272,19 @@ module tb_cpw;
   endfunction
 
   // Expected beat of stream s at output time t
+  // unity is set for an overlap sample whose two inputs are equal, where
+  // weights summing to one give back the input (unity_i, unity_q)
   function automatic void expect_beat(int s, longint t, output bit gate, output int yi,
-                                      output int yq);
+                                      output int yq, output bit unity, output int unity_i,
+                                      output int unity_q);
     int k;
     k = -1;
     gate = 0;
     yi = 0;
     yq = 0;
+    unity = 0;
+    unity_i = 0;
+    unity_q = 0;
     for (int m = 0; m < n_sym; m++) begin
       if (syms[m].accepted && syms[m].stream == s && t >= syms[m].t_start && t < sym_end(m)) k = m;
     end
@@ -320,11 +329,14 @@ module tb_cpw;
         ai = longint'(coef(own, j)) * xi;
         aq = longint'(coef(own, j)) * xq;
         if (overlap) begin
-          int pred;
-          pred = symbol_load(prev, sym_end(prev) - 16);
-          if (pred != own) switch_samples++;
-          ai += longint'(coef(pred, w - 1 - j)) * si;
-          aq += longint'(coef(pred, w - 1 - j)) * sq;
+          if (symbol_load(prev, sym_end(prev) - 16) != own) switch_samples++;
+          ai += longint'(coef(own, w - 1 - j)) * si;
+          aq += longint'(coef(own, w - 1 - j)) * sq;
+          if (si == xi && sq == xq) begin
+            unity   = 1'b1;
+            unity_i = xi;
+            unity_q = xq;
+          end
         end
         xi = round_sat(ai);
         xq = round_sat(aq);
@@ -365,6 +377,11 @@ module tb_cpw;
   endtask
 
   // BEAT CHECKER
+  // The window's saturation flag is one cycle ahead of the beat it belongs to
+  logic window_sat_d;
+
+  always @(posedge clk) window_sat_d <= u_dut.window_sat;
+
   always @(posedge clk) begin
     if (rst_n && !check_off) begin
       bit exp_valid;
@@ -380,14 +397,31 @@ module tb_cpw;
         bit sof;
         int got_i;
         int got_q;
+        bit unity;
+        int unity_i;
+        int unity_q;
         s = int'((out_time % 16 + 16) % 16) / 2;
-        expect_beat(s, out_time, g, yi, yq);
+        expect_beat(s, out_time, g, yi, yq, unity, unity_i, unity_q);
         sof = (out_time >= 0) && ((out_time - 2 * s) % FRAME_CYC == 0);
         beats_checked++;
         if (g) gated_checked++;
         if (yi != 0 || yq != 0) nonzero_checked++;
         got_i = int'($signed(beat.iq.i));
         got_q = int'($signed(beat.iq.q));
+        if (g && window_sat_d) sat_beats++;
+        if (matched && unity) begin
+          unity_samples++;
+          if (got_i - unity_i > 1 || unity_i - got_i > 1 || got_q - unity_q > 1 || unity_q - got_q > 1)
+            fail($sformatf(
+                 "t %0d stream %0d: overlap of equal inputs %0d %0d gave %0d %0d",
+                 out_time,
+                 s,
+                 unity_i,
+                 unity_q,
+                 got_i,
+                 got_q
+                 ));
+        end
         if (beat.stream != 3'(s) || beat.gate != g || beat.sof != sof || got_i != yi || got_q != yq)
         begin
           if (errors < 3) debug_symbol(s, out_time);
@@ -749,14 +783,18 @@ module tb_cpw;
   endtask
 
   // WINDOW TABLES
+  // The upper half of the ramp is the complement of the lower half, so that
+  // c[i] + c[w - 1 - i] is exactly 1.0
   function automatic logic [WIN_TAPS-1:0][15:0] raised_cosine(int w);
     logic [WIN_TAPS-1:0][15:0] table_out;
-    for (int i = 0; i < WIN_TAPS; i++) begin
+    for (int i = 0; i < WIN_TAPS; i++) table_out[i] = 16'd32768;
+    for (int i = 0; i < w / 2; i++) begin
       real v;
-      v = (i < w) ? 0.5 * (1.0 - $cos(3.14159265358979 * (i + 0.5) / w)) : 1.0;
+      v = 0.5 * (1.0 - $cos(3.14159265358979 * (i + 0.5) / w));
       table_out[i] = 16'($rtoi(v * 32768.0 + 0.5));
-      if (table_out[i] > 16'd32768) table_out[i] = 16'd32768;
+      table_out[w-1-i] = 16'd32768 - table_out[i];
     end
+    if (w % 2 == 1) table_out[w/2] = 16'd16384;
     return table_out;
   endfunction
 
@@ -923,6 +961,29 @@ module tb_cpw;
     end
   endtask
 
+  // Window length of frame 0 or 1 in the switch test. With matched tables,
+  // carrier 0 goes from a 32-tap to a 64-tap raised cosine and carrier 1
+  // the other way.
+  function automatic int switch_win(int s, int frame, int win);
+    if (!matched) return win;
+    return ((s % N_CAR == 0) == (frame == 1)) ? 64 : 32;
+  endfunction
+
+  // Full-scale samples in the suffix of symbol m and the first 64 CP
+  // samples of its successor k, the sign swapped between I and Q and per
+  // stream, and every other pair at three quarters of full scale
+  task automatic equal_overlap(int m, int k);
+    for (int j = 0; j < 64; j++) begin
+      int v;
+      v = (j % 2 == 0) ? 32767 : 24576;
+      if (syms[k].stream % 2 == 1) v = -v - 1;
+      body_i[m][j] = v;
+      body_q[m][j] = -v - 1;
+      body_i[k][NFFT-syms[k].cp_len+j] = v;
+      body_q[k][NFFT-syms[k].cp_len+j] = -v - 1;
+    end
+  endtask
+
   // Back-to-back symbols on all eight streams across the first frame
   // boundary after the lock, where the window tables change. Streams 3 and
   // 6 ramp down before the boundary, and stream 5 plays a symbol across it
@@ -932,23 +993,26 @@ module tb_cpw;
     for (int s = 0; s < N_STREAM; s++) begin
       longint t;
       int     k;
-      t = FRAME_CYC - 16 * (CP_NORM + NFFT);
+      int     m;
+      int     w0;
+      int     w1;
+      t  = FRAME_CYC - 16 * (CP_NORM + NFFT);
+      w0 = switch_win(s, 0, win);
+      w1 = switch_win(s, 1, win);
       if (s == 5) begin
         t = FRAME_CYC - 16 * 1000;
         void'(add_symbol(
-            s, t - 16 * (CP_NORM + NFFT), CP_NORM, CP_NORM + NFFT, 1'b0, 1'b0, win, 20000
+            s, t - 16 * (CP_NORM + NFFT), CP_NORM, CP_NORM + NFFT, 1'b0, 1'b0, w0, 20000
         ));
-        k = add_symbol(s, t, CP_NORM, CP_NORM + NFFT, 1'b1, 1'b0, win, 20000);
-        void'(add_run(s, sym_end(k), 1, 1'b0, win, 1'b1, 300, 2000));
+        k = add_symbol(s, t, CP_NORM, CP_NORM + NFFT, 1'b1, 1'b0, w0, 20000);
+        void'(add_run(s, sym_end(k), 1, 1'b0, w1, 1'b1, 300, 2000));
       end else begin
         bit ramp;
         ramp = (s == 3) || (s == 6);
-        void'(add_symbol(
-            s, t, CP_NORM, ramp ? CP_NORM + NFFT - 100 : CP_NORM + NFFT, ramp, 1'b0, win, 20000
-        ));
-        void'(add_symbol(
-            s, FRAME_CYC, CP_NORM_FIRST, CP_NORM_FIRST + NFFT, 1'b1, 1'b0, win, 20000
-        ));
+        m = add_symbol(s, t, CP_NORM, ramp ? CP_NORM + NFFT - 100 : CP_NORM + NFFT, ramp, 1'b0, w0,
+                       20000);
+        k = add_symbol(s, FRAME_CYC, CP_NORM_FIRST, CP_NORM_FIRST + NFFT, 1'b1, 1'b0, w1, 20000);
+        if (matched) equal_overlap(m, k);
       end
     end
   endtask
@@ -963,6 +1027,8 @@ module tb_cpw;
 
   // MAIN
   localparam longint RESET_AT = 16 * 2000;
+  localparam int SWITCH_OVERLAP[5] = '{0, 1, 2, 4, 7};
+  localparam longint FRAME_LOAD_DELAY = 100;  // frame 1 load after the frame start
   localparam longint RELOCK_FLUSH_AT = 16 * 4000;
   localparam longint UNLOCKED_LOAD_AT = -8000;
   longint run_end;
@@ -980,8 +1046,9 @@ module tb_cpw;
   endtask
 
   // One load right after the lock, one for frame 0, one for frame 1 and
-  // one inside frame 1, once the first symbols of the frame no longer read
-  // the tables of frame 0
+  // one inside frame 1. That last one writes the bank of frame 0 as soon as
+  // the symbols of frame 0 have ended, while the first symbols of frame 1
+  // are still in their overlap.
   task automatic start_tables();
     fork
       begin
@@ -996,7 +1063,7 @@ module tb_cpw;
         tables[0] = random_table(40000);
         tables[1] = random_table(40000);
         load_tables(tables);
-        while (out_time < FRAME_LONG + 4000) @(posedge clk);
+        while (out_time < FRAME_LONG + FRAME_LOAD_DELAY) @(posedge clk);
         tables[0] = random_table(20000);
         tables[1] = random_table(20000);
         load_tables(tables);
@@ -1013,12 +1080,12 @@ module tb_cpw;
         tables[1] = raised_cosine(32);
         load_tables(tables);
         while (out_time < -300) @(posedge clk);
-        tables[0] = random_table(32768);
-        tables[1] = random_table(32768);
+        tables[0] = matched ? raised_cosine(32) : random_table(32768);
+        tables[1] = matched ? raised_cosine(64) : random_table(32768);
         load_tables(tables);
         while (out_time < FRAME_LONG - LOAD_LEAD - 2 * longint'(WIN_TAPS) - 1) @(posedge clk);
-        tables[0] = random_table(32768);
-        tables[1] = random_table(32768);
+        tables[0] = matched ? raised_cosine(64) : random_table(32768);
+        tables[1] = matched ? raised_cosine(32) : random_table(32768);
         load_tables(tables);
         if (loads[loads.size()-1].last_time != FRAME_LONG - LOAD_LEAD)
           fail($sformatf("frame 1 load ended at %0d", loads[loads.size()-1].last_time));
@@ -1167,6 +1234,7 @@ module tb_cpw;
         "switch": begin
           int win;
           if (!$value$plusargs("win=%d", win)) win = 64;
+          matched = $test$plusargs("matched");
           scenario_switch(win);
         end
         "unlocked": scenario_unlocked();
@@ -1226,13 +1294,22 @@ module tb_cpw;
       fail("frame test ended before the frame boundary");
     if (test_name == "switch") begin
       int win;
+      int crossing;
       if (!$value$plusargs("win=%d", win)) win = 64;
       // Streams 0, 1, 2, 4 and 7 overlap across the boundary
-      if (switch_samples < 5 * win)
+      crossing = 0;
+      foreach (SWITCH_OVERLAP[n]) crossing += switch_win(SWITCH_OVERLAP[n], 1, win);
+      if (switch_samples < crossing)
         fail($sformatf(
-             "%0d overlap samples across the table change, expected %0d", switch_samples, 5 * win));
+             "%0d overlap samples across the table change, expected %0d", switch_samples, crossing
+             ));
       if (kept_samples < 1000)
         fail($sformatf("%0d samples kept the old table after the boundary", kept_samples));
+      if (matched && unity_samples < crossing)
+        fail($sformatf("%0d overlap samples of equal inputs, expected %0d", unity_samples, crossing
+             ));
+      if (matched && sat_beats != 0)
+        fail($sformatf("%0d samples saturated with matched raised cosines", sat_beats));
     end
     // Streams 0 and 1 start before the load made while locked, with W of 40 and 43
     if (test_name == "relock" && load_in_force(0, 0) != relock_load)
@@ -1240,9 +1317,9 @@ module tb_cpw;
     if (test_name == "unlocked" && switch_samples < 40 + 43)
       fail($sformatf("%0d overlap samples across the locked load", switch_samples));
     $display(
-        "tb_cpw %s: %0d symbols, %0d beats (%0d gated, %0d non-zero), %0d normal and %0d bulk frees, %0d late, %0d table loads, %0d overlap samples across a table change, %0d samples on a kept table",
+        "tb_cpw %s: %0d symbols, %0d beats (%0d gated, %0d non-zero), %0d normal and %0d bulk frees, %0d late, %0d table loads, %0d overlap samples across a table change, %0d samples on a kept table, %0d overlap samples of equal inputs, %0d saturated",
         test_name, n_sym, beats_checked, gated_checked, nonzero_checked, normal_frees, bulk_frees,
-        late_events, loads.size(), switch_samples, kept_samples);
+        late_events, loads.size(), switch_samples, kept_samples, unity_samples, sat_beats);
     if (errors == 0) $display("RESULT: PASS");
     else $fatal(1, "RESULT: FAIL (%0d errors)", errors);
     $finish;
