@@ -112,7 +112,7 @@ flop, which the layout could not place.
 
 Each carrier has two banks of 64 x 16 bits and a ``latest`` bit. A load
 writes the bank that is not the latest, and its last tap flips ``latest``.
-Three bits per stream choose the bank for every slot:
+Two bits per stream choose the bank for every slot:
 
 ==============  ===============================================================
 Register        Meaning
@@ -122,31 +122,33 @@ Register        Meaning
                 first frame start after a lock
 ``symbol_r``    bank of the playing symbol, taken from the bank in force at its
                 sample 0
-``previous_r``  bank of the previous symbol, for the falling window
 ==============  ===============================================================
 
-The rising window and the ramp read the symbol's bank, and the falling
-window reads the previous symbol's bank. A symbol that was not played from
-sample 0 never lends its suffix, and it reads the bank in force. All bits
-are reset, and the banks are not.
+The rising window, the falling window on the predecessor's suffix and the
+ramp all read the symbol's bank, so a new frame's first symbol windows the
+old frame's suffix with the new table. A symbol that was not played from
+sample 0 has no overlap, and it reads the bank in force. All bits are
+reset, and the banks are not.
 
-The three reads (rise, fall and ramp) each select one of 256 coefficients.
-Stage 3 picks the table and the low three tap bits in each group of eight
-taps (eight 32-to-1 selects per read), and stage 4 picks the group. The
-gains are formed in stage 5 and delayed to the window inputs.
+The three reads (rise, fall and ramp) each select one of 64 coefficients of
+the symbol's table. Stage 3 picks the table (a 4-to-1 select of 64 taps,
+shared by the reads) and the low three tap bits in each group of eight taps
+(eight 8-to-1 selects per read), and stage 4 picks the group. The gains are
+formed in stage 5 and delayed to the window inputs.
 
-A load must not write a bank that a stream uses. The assertion
-``a_bank_free`` checks this for the bank in force once the frame marker
-runs, and ``a_load_order`` and ``a_load_last`` check the tap order and the
-``last`` flag of every window table.
+A load must not write a bank that a stream uses. Once the frame marker
+runs, the assertion ``a_bank_free`` checks this for the bank in force and
+``a_symbol_bank_free`` for the bank of a symbol played from sample 0.
+``a_load_order`` and ``a_load_last`` check the tap order and the ``last``
+flag of every window table.
 
 Storage
 ~~~~~~~
 
 The suffix buffer holds 16,384 bits in two 256 x 32 macros. A Yosys count of
-the elaborated unit gives 9,676 flip-flops, of which the symbol entries take
+the elaborated unit gives 9,666 flip-flops, of which the symbol entries take
 3,264 (24 entries of 136 bits), the window banks 4,096 and the table load
-and bank choice 56.
+and bank choice 46.
 
 Unit tests
 ~~~~~~~~~~
@@ -159,34 +161,40 @@ that no page is read while free or freed twice, that every free follows the
 page's last read, that every page comes back, the late-symbol events and the
 queue depth seen at each hand-over.
 
-===========  ===============================================================
-Test         Content
-===========  ===============================================================
-basic        back-to-back normal CP on all streams, W from 0 to 64
-cpmix        normal and extended CP in random order, truncated gates with
-             and without ``last_tx``, gaps
-zero         zero symbols between data symbols, ramps, queue filled to three
-late         hand-overs at t_start - 97, - 96, inside the read-ahead and
-             after the start
-flush        flush in mid-symbol, a symbol offered during the flush, restart
-queue        four offers at once to one stream, taken as the head finishes
-frame        symbols across the first frame boundary after the lock, table
-             switch and sof
-switch       all eight streams across a frame boundary where both tables
-             change, with overlap, ramps before the boundary and a symbol
-             whose ramp-down falls after it; run with W = 64 and W = 24, and
-             the frame's load ending exactly 17 cycles before the frame start
-unlocked     tables loaded only while unlocked, then once while locked before
-             the first frame start, with symbols playing across that load and
-             across the frame start
-relock       flush in mid-symbol, unlock, a load while unlocked, relock and
-             play with the new tables
-reset        reset in mid-traffic, an offer in the first cycle after reset
-===========  ===============================================================
+==============  ===============================================================
+Test            Content
+==============  ===============================================================
+basic           back-to-back normal CP on all streams, W from 0 to 64
+cpmix           normal and extended CP in random order, truncated gates with
+                and without ``last_tx``, gaps
+zero            zero symbols between data symbols, ramps, queue filled to three
+late            hand-overs at t_start - 97, - 96, inside the read-ahead and
+                after the start
+flush           flush in mid-symbol, a symbol offered during the flush, restart
+queue           four offers at once to one stream, taken as the head finishes
+frame           symbols across the first frame boundary after the lock, table
+                switch and sof, and a load into the old frame's bank while the
+                new frame's first symbols are in their overlap
+switch          all eight streams across a frame boundary where both tables
+                change, with overlap, ramps before the boundary and a symbol
+                whose ramp-down falls after it; run with W = 64 and W = 24, and
+                the frame's load ending exactly 17 cycles before the frame start
+switch_matched  the switch run with raised cosines whose halves sum to exactly
+                1.0, carrier 0 going from 32 to 64 taps and carrier 1 back, and
+                equal full-scale samples on both sides of every overlap
+unlocked        tables loaded only while unlocked, then once while locked before
+                the first frame start, with symbols playing across that load and
+                across the frame start
+relock          flush in mid-symbol, unlock, a load while unlocked, relock and
+                play with the new tables
+reset           reset in mid-traffic, an offer in the first cycle after reset
+==============  ===============================================================
 
 The model drives every table through ``i_tbl_wr`` (window words with random
 upper bits, then a pulse table), keeps each load with the cycle of its last
 tap, and derives the table of every window product from the rules of the
-specification. The switch runs fail unless enough overlap samples take
-their two windows from different loads and enough samples use a table no
-longer in force.
+specification. The switch runs fail unless enough overlap samples follow a
+predecessor that played on another load and enough samples use a table no
+longer in force. The matched run also requires every overlap of equal
+inputs to give back its input within one LSB and no windowed sample to
+saturate.
