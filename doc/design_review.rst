@@ -28,8 +28,8 @@ whose covering test does not exist yet says so.
      - ``i_rst_n`` is ARESETn of both AXI interfaces. The interconnect and the
        DDR slave are reset with the block, and the testbench's DDR model drops
        its queue on reset.
-     - top-level run ``tb_top:reset_relock`` (reset with reads in flight, relock,
-       accuracy check afterwards)
+     - top-level run ``tb_top:reset_relock`` (reset with at least three reads
+       in flight, new rings and settings, relock, accuracy check afterwards)
    * - R2
      - Special subframe 0 with W = 0 and CFR on. Half-band ringing and a CFR
        pulse tail reach the guard period, and filter pre-ringing appears
@@ -39,8 +39,13 @@ whose covering test does not exist yet says so.
        carrier outside its gate before the sum, and the DAC unit forces exact
        zeros while no gate is open. TDD pattern and DwPTS are shared by both
        carriers.
-     - top-level run ``tb_top:dwpts_guard`` (CFR on, exact zeros in every guard
-       sample), unit runs ``tb_cpw:cpmix_*``
+     - top-level runs ``tb_top:dwpts_guard`` (special subframe configuration
+       0, W = 64 on carrier 0 and 0 on carrier 1, CFR on, exact zeros in every
+       sample outside the gates) and ``tb_top:dwpts_cut`` (the same with the
+       gate ending inside a symbol), unit runs ``tb_cpw:cpmix_*`` (gates cut
+       inside a symbol), ``tb_mix:mix_random`` (random gates per carrier
+       before the sum) and ``tb_dac:dac_gaps`` (zeros at the port while no
+       gate is open)
    * - R3
      - Both carriers at full load with early descriptors. The pool lets only
        three jobs of the next symbol start by T, so jobs with complete grids
@@ -73,16 +78,21 @@ whose covering test does not exist yet says so.
        always takes all 64 samples, and zeros for zero or untransmitted
        symbols.
      - unit run ``tb_cpw:frame`` (window table switch at the CP unit's own
-       marker) and top-level run ``tb_top:reconfig_6_100`` (RB count and
-       stage shifts changed at a frame boundary). A change of W at a frame
-       boundary is not yet in a top-level run
+       marker), top-level runs ``tb_top:reconfig_6_100`` (RB count and stage
+       shifts changed at a frame boundary), ``tb_top:win_table`` (W from 32
+       to 64 with a new table on carrier 0, from 64 to 16 on carrier 1) and
+       ``tb_top:win_change`` (W from 0 to 64 on carrier 0, a new 32-tap
+       table on carrier 1), each with the accuracy check across the boundary
    * - R6
      - An antenna delay change from 0 to 8 at a frame marker sends the last
        eight samples of the old frame twice, and 8 to 0 skips eight.
      - medium
      - A growing delay sends zeros for the gap and a shrinking one drops the
        skipped samples.
-     - unit runs ``tb_mix:mix_delay`` and ``tb_mix:mix_delay_b``
+     - unit runs ``tb_mix:mix_delay`` and ``tb_mix:mix_delay_b`` (random
+       delay changes over 60 frames, every value exact), top-level run
+       ``tb_top:delay_change`` (delays 0, 8, 63, 20 changed to 8, 0, 10, 20
+       at a frame boundary, accuracy check)
    * - R7
      - A record issued at record time T - LOOKAHEAD would be issued at output
        time T - 131,072, so the first symbols of a new frame were issued
@@ -122,8 +132,11 @@ whose covering test does not exist yet says so.
      - medium
      - Descriptor reads use their own ID and a reserved read slot. The
        specification derives the smallest DESC_LEAD.
-     - unit run ``tb_dma:full_max`` (every read latency at 2 us, DESC_LEAD at
-       the derived minimum of 8,704 cycles)
+     - unit runs ``tb_dma:full_max`` (every read latency at 2 us, DESC_LEAD at
+       the derived minimum of 8,704 cycles) and ``tb_dma:deadline`` (descriptor
+       reads issued while seven grid reads are in flight), top-level run
+       ``tb_top:desc_lead_min`` (DESC_LEAD 8,704, every read at 983 cycles,
+       doorbells at their deadline, no grid late)
    * - R11
      - Strict deadline order for grid fetches made carrier 0's fetches wait
        for carrier 1's late descriptor.
@@ -159,9 +172,11 @@ whose covering test does not exist yet says so.
      - medium
      - Two shadowed DwPTS registers, one per CP type. The timer picks one per
        record from the carrier's CP type in that subframe.
-     - unit runs ``tb_timer:timer_tdd_ssf0`` to ``timer_tdd_ssf3`` and
-       ``tb_timer:timer_tdd_ext_odd`` (normal and extended CP per subframe with
-       their own DwPTS)
+     - unit runs ``tb_timer:timer_tdd_ssf0`` to ``timer_tdd_ssf3`` (normal
+       and extended CP in the special subframes, each with its own DwPTS)
+       and ``tb_timer:timer_tdd_ext_odd`` (extended CP with a DwPTS that
+       ends one Ts into a symbol), top-level runs ``tb_top:rand_timing_*``
+       (random CP masks with special subframes 0 and 1)
    * - S4
      - A relock to a pulse shifted by one cycle conflicts with a DAC valid
        cadence that never stops. Either every later symbol misses its cycle
@@ -172,7 +187,10 @@ whose covering test does not exist yet says so.
        least four cycles, and restarts every slot counter in the phase of
        the new pulse.
      - top-level run ``tb_top:relock`` (new pulse at a random offset, no DAC
-       valid between the flush and the new lock)
+       valid between the flush and the new lock, accuracy check after it) and
+       the release runs ``tb_top:relock_same_phase`` and
+       ``tb_top:relock_one_off`` (``make timing20``, new lock to the old pulse
+       train and to the train moved by one cycle)
    * - T1
      - Frame f has W = 32 with a 32-tap table, frame f + 1 has W = 64 with a
        64-tap table, and the first symbol of frame f + 1 overlaps the last of
@@ -211,8 +229,10 @@ whose covering test does not exist yet says so.
      - The register file already holds a table write until the last load
        ends. The specification now says so, and states that a restarted load
        replaces the one before at the CP unit.
-     - unit run ``tb_regs:regs_load`` (commits that restart a load after 1,
-       191, 192 and 193 cycles) and ``tb_regs:regs_load_write``
+     - unit runs ``tb_regs:regs_load`` (commits that restart a load after 1,
+       191, 192 and 193 cycles) and ``tb_regs:regs_load_write`` (a table
+       write held until k + 194). No run yet holds a table write across a
+       restarted load or restarts a load at the CP unit or the CFR
    * - T4
      - Writes are served one at a time, so a doorbell written right behind a
        table write held by a load waits up to about 194 cycles, which the
@@ -221,5 +241,6 @@ whose covering test does not exist yet says so.
      - low
      - The architecture notes now say so and ask software to ring
        time-critical doorbells before writing the next frame's tables.
-     - unit run ``tb_regs:regs_load_write`` (a non-table write behind a held
-       one)
+     - none yet. ``tb_regs:regs_load_write`` shows that a register write
+       alone inside a load is not held, but no run sends a write right
+       behind a held table write and checks that it waits
