@@ -7,6 +7,10 @@ one shared 2048-point IFFT, adds the cyclic prefix with windowing, interpolates
 to 122.88 Msps, mixes each carrier to its offset, cancels peaks and drives four
 DAC sample ports. Everything runs on one 491.52 MHz clock.
 
+This is version 1.0 of the block. The `VERSION` register (offset 0x004)
+resets to 0x00010000, the value of `TBA_BLOCK_VERSION` in
+`include/tba_regs.h`.
+
 ```
   AXI4-Lite --> tba_regs ---- frame bank, commands, counters ---- tba_timer <-- i_frame_pulse
                                                                      | symbol records
@@ -26,7 +30,8 @@ DAC sample ports. Everything runs on one 491.52 MHz clock.
 - One radix-2^2 single-path delay-feedback IFFT at one sample per cycle,
   earliest-deadline scheduling of the eight streams, and a shared pool of 88
   pages of 256 samples.
-- Raised-cosine windowing with overlap-add of 0 to 64 samples, ramps at gaps
+- Windowing with overlap-add of 0 to 64 samples from a table of 64 taps per
+  carrier (a raised cosine or any other shape software loads), ramps at gaps
   and at the end of DwPTS.
 - Two time-shared half-band interpolators, one 32-bit NCO per carrier, gains,
   carrier sum and per-antenna delay.
@@ -41,7 +46,7 @@ DAC sample ports. Everything runs on one 491.52 MHz clock.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file lists `tba.f` (synthesis) and `tba_models.f` (macro simulation models) |
+| `rtl/` | SystemVerilog RTL, file lists `tba.f` (synthesis), `tba_models.f` (macro simulation models) and `tba_sim.f` (both, for simulation) |
 | `include/` | C register header |
 | `dv/` | unit and top-level testbenches, the double-precision model, test runner |
 | `formal/` | SymbiYosys proofs |
