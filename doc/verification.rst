@@ -326,6 +326,16 @@ tba_timer       symbol records, TDD and DwPTS cut, commit cut-off, pulse
 tba_cpw         CP, window overlap across CP changes, ramp-down, window table
                 change at the frame marker
 tba_mix         NCO phase, gain, gate, carrier sum saturation, delay change
+tba_cfr         peak rule, lowest free generator and skips, pulse lengths 1
+                to 64, threshold, bypass and table switch at each antenna's
+                marker, relock, PAPR and added EVM on OFDM-like input
+tba_dac         port word of every sample, zeros for closed gates, drains and
+                restarts, power, peak and clip meters
+tba_duc         impulse and random streams against a model of both filters,
+                stream independence, saturation, relock
+tba_regs        register map and access types, shadow and commit, commands,
+                interrupts, counter saturation, table load and its restarts,
+                held table writes, reset in mid-load, random back-pressure
 ==============  ==============================================================
 
 Top level
@@ -338,14 +348,15 @@ SystemVerilog model during the run. Afterwards the run writes a capture and
 the runner calls ``check_accuracy.py`` (CFR bypassed) or ``check_cfr.py``
 (CFR on) on it. A run passes only if the simulation and the check both pass.
 
-Runs of about one million cycles cover two or three subframes after a quick
-lock (ADVANCE near its maximum). The 20-frame timing run is a target of its
-own, run before a release.
+Most runs last about one million cycles and cover two or three subframes
+after a quick lock (ADVANCE near its maximum). Runs that change settings at
+a frame boundary last a little over one frame. The 20-frame timing runs are
+a target of their own, run before a release.
 
 ==================  =========================================  ==================
 Test                Stimulus                                   Capture check
 ==================  =========================================  ==================
-``smoke``           one carrier, 100 RBs, FDD                  none
+``smoke``           one carrier, 100 RBs, FDD                  accuracy
 ``full_accuracy``   both carriers, 100 RBs, one extended-CP    accuracy
                     subframe per carrier, W = 32 on carrier 1
 ``rand_timing``     random RB counts, CP masks, NCO, gains,    accuracy
@@ -377,8 +388,9 @@ Test                Stimulus                                   Capture check
                     latency and back-pressure
 ==================  =========================================  ==================
 
-The accuracy target names 16QAM and 64QAM grids as well as QPSK. A run for
-each modulation order is part of this plan.
+The accuracy target names 16QAM and 64QAM grids as well as QPSK. Software
+draws the modulation order of every descriptor at random, so each capture
+holds all three.
 
 Coverage
 ~~~~~~~~
@@ -393,9 +405,10 @@ counted by the same builds as covergroups and cover properties.
 Formal and mutants
 ~~~~~~~~~~~~~~~~~~
 
-SymbiYosys proves at small sizes that the page allocator never gives a page
-twice, frees none twice and loses none, and that every job starts or turns
-zero within a bound after its grid deadline. Each property also runs as
+SymbiYosys proves that the page allocator (at eight pages) never gives a
+page twice, frees none twice and loses none, and that in the scheduler with
+its full 32-job table no job waits past its start deadline and every start
+is taken by T - START_LEAD. Each property also runs as
 concurrent SVA in simulation. Thirty one-line mutants, half in control logic,
 are kept in one table with the test that kills each.
 
@@ -491,7 +504,8 @@ Targets
      - the stream checker on every sample of every symbol of every stream,
        at full load (FDD) and in a TDD pattern with AXI latency up to 2 us,
        with the scoreboard and the event counters
-     - ``make test`` for the short runs, the 20-frame target before a release
+     - ``make test`` for the short runs, ``make timing20`` for the 20-frame
+       runs before a release
    * - storage, at most 1.1 Mbit
      - memory bits plus flip-flops of the synthesized design
      - ``make synth``

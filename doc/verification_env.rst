@@ -349,7 +349,8 @@ Test                Stimulus
                     the flush is over, new settings, lock at a new pulse,
                     silence between the locks, accuracy check
                     (``+relock_offset=N`` locks again to the old train moved
-                    by N cycles, at the first pulse after the flush)
+                    by N cycles, at its first pulse at least 30,000 cycles
+                    after the relock)
 ``ring_abort``      carrier 1's ring aborted with reads in flight, idle
                     state, ``RING1_IDLE`` and ``o_irq``, ring 0 still running,
                     restart 100,000 cycles later, antenna 1 showing carrier 1
@@ -392,8 +393,6 @@ Test                Stimulus
                     delays 0, 63, 0 and 63, thresholds, pulse and length (63
                     to 31 taps) changed at the first frame boundary, checked
                     sample by sample against the peak-cancellation model
-``frames20``        +frames=N frames (20 by default) at full load, checked on
-                    the fly, below
 ``crand``           a random bank for each of the first two frames, the
                     second written and committed while the first plays,
                     random rings, RB ranges, timed doorbells and DDR knobs,
@@ -522,18 +521,15 @@ A few tests take a setting from the command line as well:
   generators, and has no capture check because its EVM is far above the
   target.
 
-The ``reconfig``, ``win_change`` and ``delay_change`` runs need a frame
-boundary, which comes no earlier than 4,981,277 cycles after the lock, so
-each takes 5.2 to 5.6 million cycles and 50 to 95 s in the simulator. The
-others take 10 to 40 s each when run alone. The two relock runs of the
-release list take about a minute each, and each 20-frame run 17 to 24
+The ``reconfig``, ``win_change``, ``delay_change``, ``win_table``,
+``cfr_switch`` and ``crand`` runs need a frame boundary, which comes no
+earlier than 4,981,277 cycles after the lock, so each simulates 5.2 to 5.6
+million cycles (a ``crand`` run is 5,532,797 cycles from the lock). In the
+last full CI run, with eight runs at a time on eight shared cores, each took
+240 to 310 s in the simulator and 420 to 720 s in Verilator with coverage,
+its capture check included, and the other top-level runs took 27 to 160 s
+in the simulator. A frame-long Verilator run has taken up to 960 s on a more
+heavily loaded machine, past the runner's default limit of 900 s a run, so
+``make test-verilator`` raises ``--timeout`` to 2,400 s. The two relock runs
+of the release list take 70 to 80 s each, and each 20-frame run 17 to 24
 minutes with its stream check.
-The ``reconfig``, ``win_change``, ``delay_change`` and ``crand`` runs need a
-frame boundary, which comes no earlier than 4,981,277 cycles after the lock,
-so each takes 5.2 to 5.6 million cycles and 50 to 95 s in the simulator. A
-``crand`` run is 5,532,797 cycles, and its accuracy check adds 20 to 40 s.
-In Verilator a ``crand`` run with its check took 620 to 960 s on a shared
-machine, around the test runner's default limit of 900 s a run, so these runs
-need ``--timeout`` raised (we used 2,400 s).
-The others take 10 to 40 s each when run alone. The 20-frame run takes about
-16 minutes.
