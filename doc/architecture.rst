@@ -27,6 +27,7 @@ the package.
 =================  ====================  ==================================================
 From               To                    What
 =================  ====================  ==================================================
+tba_regs           tba_cpw, tba_cfr      ``tbl_wr_t``, one table tap per cycle after every commit
 tba_timer          tba_sched             ``sym_rec_t`` per carrier and symbol, at record time T
 tba_sched          tba_dma               ``dma_sym_t`` per transmitted symbol
 tba_dma            tba_sched             ``desc_res_t``, grid done and grid error per job

@@ -166,8 +166,8 @@ full           8 streams of 100 RBs, a symbol every 35,072 cycles per carrier,
 full_max       the same with every latency at 983 cycles
 =============  ===================================================================
 
-Every test passes in the simulator on the seeds of ``tb_dma.tests``.
+Every test passes in both simulators on the seeds of ``tb_dma.tests``.
 The testbench waits for quiet on the unit's internal activity flag, since
 ``o_busy`` only covers a flush drain. At full load with every latency at 983 cycles, the last
 grid of a symbol is delivered 78 to 126 cycles before its grid deadline
-(seeds 1 to 3), and no grid is late.
+(``full_max`` in the two simulators), and no grid is late.

@@ -87,4 +87,4 @@ A flush test checks that a queued job is dropped and the running one
 completes. The dc_last test writes ranges ending at RB N/2 (N of 75, 15, 25,
 50, 99 and 6), with the last RB written last and the job offered in the
 cycle after its last beat, either on an idle reader or within 15 cycles of
-the previous job's end. All runs of ``tb_grid.tests`` pass in the simulator.
+the previous job's end. All runs of ``tb_grid.tests`` pass in both simulators.
