@@ -247,8 +247,8 @@ RBs, so the interpolators do not limit the placement and the 122.88 Msps band
 does. Half an RB (90 kHz) is exactly 3 x 2^20 NCO steps, so the offsets F
 (signed, ``nco`` = F modulo 2^32) obey
 
-- |F_c| <= 2^31 - 3 x 2^20 N_c, equality being a band edge,
-- |F_0 - F_1| >= 3 x 2^20 (N_0 + N_1), equality being the closest legal
+- abs(F_c) <= 2^31 - 3 x 2^20 N_c, equality being a band edge,
+- abs(F_0 - F_1) >= 3 x 2^20 (N_0 + N_1), equality being the closest legal
   spacing.
 
 The placement field carries its own weights, so the edges and the closest
