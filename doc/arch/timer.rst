@@ -55,9 +55,11 @@ Commit and lock control
 
 ``o_commit`` is registered from the compare of ``ahead`` with the frame end
 minus 17 plus the pipeline latency, and the commit request. A three-state
-machine (unlocked, locked, flush) handles lock, relock and the flush wait, with
-a two-cycle counter before ``i_flush_busy`` is looked at. A relock clears the
-pipeline valid bits, so no record follows it.
+machine (unlocked, locked, flush) handles lock, relock and the flush wait. An
+11-bit counter holds the flush for FLUSH_DRAIN cycles before
+``i_flush_busy`` is looked at, because the busy outputs cover only the units
+up to the CP unit and the back end needs that long to empty. A relock clears
+the pipeline valid bits, so no record follows it.
 
 The package constant TIMER_LEAD (32 cycles) reduces ADVANCE_MAX so that the
 commit point of the first frame (16 cycles before its first record time) is
