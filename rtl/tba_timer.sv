@@ -18,6 +18,7 @@ module tba_timer
     output logic                     o_locked,
     output logic                     o_lock,
     output logic                     o_flush,
+    output logic                     o_flushing,      // flush of a relock, drain included
     output cyc_t                     o_out_time,
     output logic                     o_out_sof,
     output logic     [         13:0] o_frame_status,
@@ -499,6 +500,7 @@ module tba_timer
   // OUTPUTS
   assign o_lock         = lock;
   assign o_locked       = (state_r == ST_LOCKED) || lock;
+  assign o_flushing     = (state_r == ST_FLUSH);
   assign o_flush        = flush_r;
   assign o_commit       = commit_r;
   assign o_out_time     = out_time_r;

@@ -97,6 +97,7 @@ module tba_top
   logic                                  lock;
   logic                                  flush;
   logic                                  flush_busy;
+  logic                                  flushing;
   cyc_t                                  out_time;
   logic                                  out_sof;
   logic [13:0]                           frame_status;
@@ -195,7 +196,7 @@ module tba_top
       .i_ring_head      (ring_head),
       .i_ring_state     (ring_state),
       .i_locked         (locked),
-      .i_flush_busy     (flush_busy),
+      .i_flush_busy     (flushing),
       .i_out_time       (out_time),
       .i_frame_status   (frame_status),
       .i_evt            (evt),
@@ -220,6 +221,7 @@ module tba_top
       .o_locked       (locked),
       .o_lock         (lock),
       .o_flush        (flush),
+      .o_flushing     (flushing),
       .o_out_time     (out_time),
       .o_out_sof      (out_sof),
       .o_frame_status (frame_status),

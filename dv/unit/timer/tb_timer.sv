@@ -15,6 +15,7 @@ module tb_timer;
   logic     [          9:0] sfn_init;
   logic                     relock;
   logic                     flush_busy;
+  logic                     flushing;
   logic                     locked;
   logic                     lock;
   logic                     flush;
@@ -42,6 +43,7 @@ module tb_timer;
       .o_locked      (locked),
       .o_lock        (lock),
       .o_flush       (flush),
+      .o_flushing    (flushing),
       .o_out_time    (out_time),
       .o_out_sof     (out_sof),
       .o_frame_status(frame_status),
@@ -506,6 +508,7 @@ module tb_timer;
     if (lock !== exp_lock) fail($sformatf("o_lock %0d, expected %0d", lock, exp_lock));
     if (locked !== (mstate == M_LOCKED || exp_lock)) fail($sformatf("o_locked %0d", locked));
     if (flush !== (relock_at >= 0 && cyc == relock_at + 1)) fail("o_flush");
+    if (flushing !== (mstate == M_FLUSH)) fail($sformatf("o_flushing %0d", flushing));
 
     // pulse check model: the error shows one cycle later
     if (evt.pulse_err !== m_err_prev)
