@@ -169,6 +169,9 @@ Commands
   (and ``STATUS[1]`` is 1) until the commit clears it.
 - ``CTRL.RELOCK``: writing 1 gives one relock pulse to the timer in the update
   cycle. It always reads 0.
+- ``STATUS[2]`` (flush busy) is 1 while the flush of a relock runs, the
+  relock drain included. The next frame pulse locks the timer only once it
+  reads 0 (see the timer's Relock section).
 - ``RING_TAIL``: a write with strobe 0 or 1 set rings the doorbell of that
   ring in the update cycle, with the new tail index already on the DMA's
   input. The descriptors up to the new tail count as visible from that cycle.

@@ -128,6 +128,9 @@ A relock pulse in cycle r (from ``CTRL.RELOCK``):
   DAC port L_OUT = 509 cycles later, plus up to 4 x 63 cycles of antenna
   delay. Every sample of the old stream has therefore left the DAC unit, and
   no peak-cancellation pulse of it is running, before the next lock.
+- ``o_flushing`` is high from r + 1 up to and including the cycle that ends
+  the flush, and is ``STATUS[2]`` (flush busy). A frame pulse can lock the
+  timer once it reads 0.
 - A frame pulse before the flush ends is ignored, and so is a further relock.
 - The next pulse locks the timer exactly as after reset, with a new p, a new
   O0, ADVANCE and SFN_INIT taken again.
