@@ -204,11 +204,14 @@ access in the first cycle after reset is served normally.
 
 A relock command stops new symbols at once, drops every pending symbol, lets
 reads in flight finish with their data dropped, frees every page and slot, and
-stops the DAC port (``o_dac_valid`` low for at least four cycles). No sample
-of the old stream reaches the DAC port after a relock. ``o_dac_valid`` stays
-low until the next lock, and that lock comes no earlier than FLUSH_DRAIN
-cycles after the relock, when the old stream has left the back end. The block then locks at the next frame pulse exactly as
-after reset. The valid cadence restarts in the phase of the new pulse.
+stops the DAC port (``o_dac_valid`` low for at least four cycles). Samples
+of the old stream that left the CP unit before the relock in cycle r still
+drain to the DAC port in the old cadence, the last one by r + 2 + L_OUT +
+4 x 63. ``o_dac_valid`` then stays low until the next lock, which comes no
+earlier than FLUSH_DRAIN cycles after the relock, so no sample of the old
+stream reaches the port after it. The block locks at the next frame pulse
+exactly as after reset. The valid cadence restarts in the phase of the new
+pulse.
 
 A ring abort stops new reads for that carrier, lets its reads in flight
 finish with their data dropped, turns the carrier's pending symbols into zero
