@@ -440,22 +440,17 @@ def ifft_body(bins, fft_shift):
     return np.fft.ifft(bins) * NFFT / (1 << shift)
 
 
-def symbol_wave(body, cp_len, gate_len, last_tx, win_len, win_table, suffix_prev,
-                prev_table=None):
+def symbol_wave(body, cp_len, gate_len, last_tx, win_len, win_table, suffix_prev):
     """Gated 30.72 Msps samples of one symbol, CP first, window and ramp applied.
 
-    The falling window on the predecessor's suffix comes from prev_table, the
-    table of the predecessor's frame, with this symbol's length W.
+    Both windows of the overlap come from this symbol's own table and W, also
+    where the predecessor belongs to a frame with another table or W.
     """
     wave = np.concatenate((body[NFFT - cp_len:], body))
     rise = np.asarray(win_table[:win_len], dtype=np.float64) / U15
     fall = rise[::-1]
-    if prev_table is None:
-        overlap_fall = fall
-    else:
-        overlap_fall = np.asarray(prev_table[:win_len], dtype=np.float64)[::-1] / U15
     if win_len:
-        wave[:win_len] = rise * wave[:win_len] + overlap_fall * suffix_prev[:win_len]
+        wave[:win_len] = rise * wave[:win_len] + fall * suffix_prev[:win_len]
     wave = wave[:gate_len]
     if last_tx and win_len:
         count = min(win_len, gate_len)
@@ -590,15 +585,12 @@ class Model:
             slot = item.slot
             bank = self.config.bank(slot.frame)
             car = item.entry.car
-            prev_table = None
             if item.previous is not None:
                 suffix = self.body(item.previous)[:SUFFIX_LEN]
-                prev_table = self.config.bank(item.previous.slot.frame).win[car]
             else:
                 suffix = np.zeros(SUFFIX_LEN)
             item.wave = symbol_wave(self.body(item), slot.cp_len, slot.gate_len,
-                                    slot.last_tx, bank.win_len[car], bank.win[car], suffix,
-                                    prev_table)
+                                    slot.last_tx, bank.win_len[car], bank.win[car], suffix)
         return item.wave
 
     def release(self, before):

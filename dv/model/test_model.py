@@ -609,11 +609,12 @@ def test_stale_sample_fails(tmp_path, capsys):
     assert "carrier 0 antenna 3 frame 0 subframe 0 symbol 3" in out
 
 
-def test_window_table_switch_uses_old_falling_window(tmp_path):
-    old = settings(car1_enable=0, car0_win_len=32, car0_win=list(sc.raised_cosine(32)),
-                   tdd_pattern=(2 << 2))  # subframe 9 of frame 0 is sent
-    linear = [int(round(32768 * (i + 0.5) / 48)) for i in range(48)] + [0] * 16
-    config = config_from(tmp_path, [(0, old), (1, {"car0_win_len": 48, "car0_win": linear})])
+def switch_model(tmp_path, old_win, new_win):
+    """Carrier 0 alone, subframe 9 of frame 0 sent, then a new table and W."""
+    old = settings(car1_enable=0, car0_win_len=old_win[0], car0_win=list(old_win[1]),
+                   tdd_pattern=(2 << 2))
+    config = config_from(tmp_path, [(0, old), (1, {"car0_win_len": new_win[0],
+                                                   "car0_win": list(new_win[1])})])
     rng = np.random.default_rng(21)
     entries = sc.make_entries(config, 2, tm.FRAME_DAC - 20000, tm.FRAME_DAC + 20000, rng)
     model = tm.Model(config, entries, 2, check_complete=False)
@@ -621,13 +622,34 @@ def test_window_table_switch_uses_old_falling_window(tmp_path):
     last = first.previous
     assert last is not None and last.slot.frame == 0
     body = tm.ifft_body(tm.grid_to_bins(first.entry.grid / tm.FULL_SCALE, 100), 0x2AD)
-    suffix = tm.ifft_body(tm.grid_to_bins(last.entry.grid / tm.FULL_SCALE, 100), 0x2AD)[:48]
+    suffix = tm.ifft_body(tm.grid_to_bins(last.entry.grid / tm.FULL_SCALE, 100), 0x2AD)
+    return model, first, np.concatenate((body[2048 - 160:], body)), suffix
+
+
+def test_window_table_switch_uses_own_table(tmp_path):
+    table = sc.raised_cosine(64)
+    model, first, wave, suffix = switch_model(tmp_path, (32, sc.raised_cosine(32)), (64, table))
+    rise = table / tm.U15
+    fall = rise[::-1]  # c_new[63 - j]
+    assert np.allclose(model.wave(first)[:64], rise * wave[:64] + fall * suffix[:64])
+    assert np.allclose(model.wave(first)[64:200], wave[64:200])
+
+    # 32 to 64 taps of a raised cosine: the weights sum to 1 at every sample
+    assert np.all(np.abs(rise + fall - 1) <= 1 / tm.U15)
+
+    # the old frame's table read with the new W cuts the suffix and overshoots
+    fall_old = sc.raised_cosine(32)[::-1] / tm.U15
+    assert np.all(fall_old[:32] == 0) and max(rise + fall_old) > 1.5
+    assert not np.allclose(model.wave(first)[:64], rise * wave[:64] + fall_old * suffix[:64])
+
+
+def test_window_table_switch_linear_to_shorter(tmp_path):
+    linear = [int(round(32768 * (i + 0.5) / 48)) for i in range(48)] + [0] * 16
+    model, first, wave, suffix = switch_model(tmp_path, (64, sc.raised_cosine(64)), (48, linear))
     rise = np.array(linear[:48]) / tm.U15
-    fall_old = sc.raised_cosine(32)[:48][::-1] / tm.U15  # c_old[47 - j], zero past 32
-    expect = rise * body[2048 - 160:2048 - 112] + fall_old * suffix
-    assert np.allclose(model.wave(first)[:48], expect)
-    assert not np.allclose(model.wave(first)[:48], rise * body[2048 - 160:2048 - 112]
-                           + rise[::-1] * suffix)
+    assert np.allclose(model.wave(first)[:48], rise * wave[:48] + rise[::-1] * suffix[:48])
+    assert np.all(np.abs(rise + rise[::-1] - 1) <= 1 / tm.U15)
+    assert np.allclose(model.wave(first)[48:100], wave[48:100])
 
 
 # STREAM CHECK
