@@ -1,0 +1,77 @@
+import sys
+
+import numpy as np
+
+import cfr_model as cm
+import check_cfr_switch as switch
+import sample_check as sc
+import tba_model as tm
+
+
+def measure(capture):
+    """Both stages sample by sample against the peak-cancellation model, any number of banks."""
+    config = capture.config
+    if not any(bank.cfr_on() for _, bank in config.banks):
+        raise tm.ModelError("both CFR stages are bypassed in every bank")
+    model = tm.Model(config, capture.symbols, capture.n_frames)
+    failures = list(model.problems)
+    for car, ant, slot in model.missing_in(capture.first_slot, capture.end_slot):
+        failures.append("carrier %d antenna %d frame %d subframe %d symbol %d is transmitted "
+                        "but not listed" % (car, ant, slot.frame, slot.subframe, slot.symbol))
+    rows = []
+    first = capture.first_slot
+    count = capture.end_slot - first
+    for ant in range(tm.N_ANT):
+        ref, live = model.dac_reference(ant, first, capture.end_slot)
+        frames = cm.marker_frames(config, ant, first, count)
+        out, results = cm.cancel(cm.quantize_port(ref), frames, config, switch.UNCERTAINTY)
+        out = np.where(live, out, 0)
+        dut = capture.dut(ant) * tm.FULL_SCALE
+
+        # the last samples lack the peaks that follow the capture
+        checked = np.ones(count, dtype=bool)
+        checked[-tm.PULSE_TAPS:] = False
+        ambiguous = sorted(set(n for r in results for n in r.ambiguous))
+        for n in ambiguous:
+            checked[max(0, n - switch.REACH):n + switch.REACH + 1] = False
+
+        deviation = np.abs(dut - out)
+        over = np.nonzero((deviation > switch.TOLERANCE) & checked)[0]
+        worst = int(np.argmax(np.where(checked, deviation, -1)))
+        peaks = [len(r.peaks) for r in results]
+        rows.append((ant, int(checked.sum()), float(deviation[worst]), peaks,
+                     [len(r.skipped) for r in results], len(ambiguous)))
+        if over.size:
+            cycle = config.base + tm.CYC_PER_DAC * (first + int(over[0]))
+            failures.append("antenna %d: %d samples differ from the model by more than %.0f LSB, "
+                            "first at cycle %d (largest %.1f LSB at cycle %d)"
+                            % (ant, over.size, switch.TOLERANCE, cycle, deviation[worst],
+                               config.base + tm.CYC_PER_DAC * (first + worst)))
+        for stage in range(cm.STAGES):
+            if not peaks[stage] and any(not (bank.cfr_bypass >> stage) & 1
+                                        for _, bank in config.banks):
+                failures.append("antenna %d: stage %d found no peak, the run does not show it"
+                                % (ant, stage))
+    return rows, failures
+
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: check_cfr_exact.py CAPTURE_DIR")
+        return 2
+    try:
+        capture = tm.Capture(argv[1])
+        rows, failures = measure(capture)
+    except (tm.ModelError, OSError) as error:
+        print("RESULT: FAIL %s" % error)
+        return 1
+    print("%-4s %10s %14s %14s %10s %10s" % ("ant", "samples", "max diff LSB", "peaks", "skips",
+                                            "ambiguous"))
+    for ant, checked, largest, peaks, skips, ambiguous in rows:
+        print("%-4d %10d %14.1f %14s %10s %10d" % (ant, checked, largest, "%d %d" % tuple(peaks),
+                                                   "%d %d" % tuple(skips), ambiguous))
+    return sc.verdict(failures)
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
