@@ -18,6 +18,7 @@ package tba_env_pkg;
   `include "tba_rand_cfg.sv"
   `include "tba_stim.sv"
   `include "tba_tests_rand.sv"
+  `include "tba_tests_relock.sv"
   `include "tba_tests.sv"
   `include "tba_tests_timing.sv"
 endpackage

@@ -200,6 +200,11 @@ class tba_tests;
         tables.run(name, cfg);
         return;
       end
+      "relock_quick", "win_table_full": begin
+        tba_relock_tests relocks = new(env);
+        relocks.run(name, cfg);
+        return;
+      end
       "crand": begin
         tba_tests_rand t = new(env);
         t.crand();
