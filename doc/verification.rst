@@ -36,10 +36,11 @@ order.
   f[i] = r[W-1-i], the first W samples become r[i] cp[i] + f[i] s[i], where
   s holds body samples 0 to W-1 of the previous symbol of the same stream.
   s is zero when that symbol was a zero symbol, had ``last_tx`` set, or does
-  not end where this one starts. r, W and the ramp-down come from the table
-  of the symbol's own frame, and f from the table of the previous symbol's
-  frame (f[i] = r_old[W-1-i] with the new W), so a table change at a frame
-  boundary leaves the old frame's last symbol wholly on the old table.
+  not end where this one starts. r, f, W and the ramp-down all come from the
+  table of the symbol's own frame, also where the previous symbol belongs to
+  a frame with another table or W. A table change at a frame boundary
+  therefore leaves the old frame's last symbol wholly on the old table, and a
+  complementary table (r[i] + r[W-1-i] = 1) keeps the overlap weights at 1.
 - Ramp-down. A symbol whose transmission ends at its gate end multiplies its
   last W gated samples by f. When the gate holds fewer than W samples, the
   last entries of f are used.
@@ -288,14 +289,19 @@ sample one symbol earlier) must each fail with the symbol named, the last
 two while the whole-capture SNR stays above 60 dB. A capture cut into
 overlapping pieces must give ``check_stream.py`` the same sample and
 symbol counts as the whole capture, a stale sample in one piece must fail
-it, and a run without its end marker must fail. The window test computes
-the first symbol of a frame after a table change by hand, old falling
-window and new rising one. The accuracy limits must match
+it, and a run without its end marker must fail. The window tests compute
+the first symbol of a frame after a change of table and W by hand, both
+windows from the new table, for a 32-tap to 64-tap raised cosine (whose
+weights must sum to 1 at every sample, where the old frame's table would
+cut the suffix and reach 1.54) and for a 64-tap raised cosine to a 48-tap
+linear ramp. The accuracy limits must match
 ``error_budget.py``. The peak-cancellation model is checked by hand on one
 real and one complex peak, a plateau, a generator held for its rest time and
 a peak one sample before a delayed antenna's marker, and the switch check
 must pass a synthetic capture made by that model and fail one whose delayed
-antennas switch at antenna 0's marker.
+antennas switch at antenna 0's marker. ``check_cfr_exact.py``, the same
+comparison for captures with one bank, must pass that capture and fail the
+early switch, one sample moved by 40 LSB and a capture with CFR bypassed.
 
 Test plan
 ---------
@@ -366,6 +372,18 @@ Test                Stimulus                                   Capture check
                     carriers transmit
 ``cfr_switch``      CFR thresholds, pulse and length changed   CFR model, sample
                     at a frame boundary, delays 0 and 63       by sample
+``win_table_full``  one tone per symbol at 0.79 of full        accuracy, no
+                    scale, W from 32 to 64 taps (carrier 0)    saturation event
+                    and 64 to 24 (carrier 1) at a frame
+                    boundary
+``relock_quick``    relock in mid-symbol with CFR at 6 dB      CFR model, sample
+                    above the RMS, a pulse inside the drain,   by sample
+                    new lock as soon as the flush ends; the    (accuracy with
+                    runs ``relock_quick_bypass`` (CFR          CFR bypassed)
+                    bypassed) and ``relock_quick_max``
+                    (ADVANCE at ADVANCE_MAX, new window and
+                    pulse tables at the first commit, 16
+                    cycles after the lock) vary it
 ``crand_s1`` to     constrained-random banks for two frames    accuracy
 ``crand_s8``        (RB counts, carriers up to the band
                     edges and at the closest spacing, CP per
@@ -376,6 +394,37 @@ Test                Stimulus                                   Capture check
                     after their deadlines, random DDR
                     latency and back-pressure
 ==================  =========================================  ==================
+
+Window table changes are checked by the model, which takes both windows of
+a symbol from its own table and W. In ``win_table`` and ``win_change`` the
+old frame's table applied to the suffix leaves errors of thousands of LSB
+at the port around symbol 0 of the new frame. ``win_table_full``
+adds data near full scale: every symbol is one tone at bin 64 (magnitude
+26,000 LSB), so the CP of symbol 0 equals the kept suffix and a
+complementary table gives that suffix back unchanged. With the old frame's
+table, carrier 0's overlap weights would reach 1.54 and the samples would
+saturate. The run must count no saturation event. ``cp_ext_win`` keeps one
+table and covers the overlap across CP types only.
+
+The quick relock runs relock in the middle of the last symbol of a special
+subframe, where no IFFT job or read is left and the units drain within a few
+hundred cycles, so the timer alone must hold the flush for FLUSH_DRAIN
+(1,024) cycles. They check that:
+
+- every ``STATUS`` read taken up to the relock cycle plus FLUSH_DRAIN shows
+  the flush busy, and none shows the block locked before the new pulse, so
+  the pulse 600 cycles after the relock is ignored,
+- the block is locked 100 cycles after the new pulse, and with
+  ``+advance_max`` the commit is no longer pending,
+- ``o_dac_valid`` is low from the relock cycle plus L_OUT + 3 (the old
+  stream's last beat leaves the CP unit two cycles after the relock) until
+  after the new pulse, and every port word from then on is exactly zero
+  up to the first gate of the new first frame,
+- the scoreboard passes for both locks, and the second lock's capture
+  passes the peak-cancellation model sample by sample, or the accuracy
+  check with CFR bypassed,
+- every error counter (0 to 6) reads zero at the end, and no assertion
+  fails, those of ``tba_cfr`` included.
 
 The accuracy target names 16QAM and 64QAM grids as well as QPSK. A run for
 each modulation order is part of this plan.

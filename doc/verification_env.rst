@@ -400,6 +400,20 @@ Test                Stimulus
                     run to the end of subframe 0 of the second frame plus
                     60,000 cycles, accuracy check (runs ``crand_s1`` to
                     ``crand_s8``)
+``win_table_full``  ``win_table`` with one tone per symbol at 0.79 of full
+                    scale (15 RBs, IFFT unshifted), carrier 0 from 32 to 64
+                    raised-cosine taps, carrier 1 from 64 to 24, delays 0, 5,
+                    0 and 63, no saturation event, accuracy check
+``relock_quick``    three symbols of special subframe 0 on both carriers,
+                    CFR at 6 dB above the RMS, delays 0, 63, 17 and 40, DDR
+                    latency 20 to 200 cycles, relock in the middle of the
+                    third symbol, a pulse 600 cycles later that must be
+                    ignored, a new pulse two cycles after ``STATUS`` shows the
+                    flush over, then FDD with new tables and ADVANCE_MAX -
+                    150,000, checked with ``check_cfr_exact.py``
+                    (``+bypass``: CFR bypassed, accuracy check;
+                    ``+advance_max``: ADVANCE_MAX, first commit 16 cycles
+                    after the lock)
 ==================  =========================================================
 
 The meter checks compute every expected value from the samples the monitor
@@ -537,3 +551,6 @@ machine, around the test runner's default limit of 900 s a run, so these runs
 need ``--timeout`` raised (we used 2,400 s).
 The others take 10 to 40 s each when run alone. The 20-frame run takes about
 16 minutes.
+``win_table_full`` needs the same frame boundary and runs 5,183,731 cycles.
+The quick relock runs take 455,291 (``+advance_max``) and 555,290 cycles,
+about a minute each in the simulator.
