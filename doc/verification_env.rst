@@ -45,6 +45,7 @@ Class                Role
 ``tba_tests``        the test programs selected by ``+test=NAME``
 ``tba_table_tests``  the table switch tests and the stream check run
 ``tba_tests_rand``   the constrained-random test programs
+``tba_limit_tests``  the quick relock and full-scale window table tests
 ===================  ===========================================================
 
 DDR model

@@ -201,8 +201,8 @@ class tba_tests;
         return;
       end
       "relock_quick", "win_table_full": begin
-        tba_relock_tests relocks = new(env);
-        relocks.run(name, cfg);
+        tba_limit_tests limits = new(env);
+        limits.run(name, cfg);
         return;
       end
       "crand": begin

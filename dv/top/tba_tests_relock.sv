@@ -1,4 +1,4 @@
-class tba_relock_tests;
+class tba_limit_tests;
   tba_env env;
   longint length;
 
@@ -20,7 +20,7 @@ class tba_relock_tests;
     case (name)
       "relock_quick": relock_quick(cfg);
       "win_table_full": win_table_full(cfg);
-      default: env.error({"unknown relock test ", name});
+      default: env.error({"unknown limit test ", name});
     endcase
     env.summary(name);
   endtask
