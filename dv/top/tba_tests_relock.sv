@@ -25,7 +25,7 @@ class tba_limit_tests;
     env.summary(name);
   endtask
 
-  // threshold db above the expected RMS of the sum of the enabled carriers
+  // threshold in dB above the expected RMS of the sum of the enabled carriers
   function bit [15:0] thresh_db(tba_cfg c, real db);
     real rms = 0.0;
     for (int k = 0; k < 2; k++)
