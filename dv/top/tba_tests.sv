@@ -200,6 +200,11 @@ class tba_tests;
         tables.run(name, cfg);
         return;
       end
+      "relock_quick", "win_table_full": begin
+        tba_limit_tests limits = new(env);
+        limits.run(name, cfg);
+        return;
+      end
       "crand": begin
         tba_tests_rand t = new(env);
         t.crand();
