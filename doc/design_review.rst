@@ -194,32 +194,47 @@ whose covering test does not exist yet says so.
    * - T1
      - Frame f has W = 32 with a 32-tap table, frame f + 1 has W = 64 with a
        64-tap table, and the first symbol of frame f + 1 overlaps the last of
-       frame f. The falling window comes from the old table read with the new
-       W, so for j < 32 it reads the old table's unused taps (0) and the old
-       suffix is cut, and for j = 32 to 48 the weights sum to up to 1.54, so
-       full-scale samples saturate.
+       frame f. The falling window came from the old table read with the new
+       W, so for j < 32 it read the old table's unused taps (0) and the old
+       suffix was cut, and for j = 32 to 48 the weights summed to up to 1.54,
+       so full-scale samples saturated.
      - medium
-     - No change to the rule, which keeps each symbol on its own frame's
-       table. The specification states that the overlap weights across a
-       change of table or W need not sum to 1, that samples past full scale
-       saturate, and what software should keep. Listed in the known issues.
-     - top-level runs ``tb_top:win_table`` and ``tb_top:win_change``, unit
-       runs ``tb_cpw:switch_w64`` and ``tb_cpw:switch_w24`` (the rule itself,
-       sample by sample)
+     - Both windows of a symbol come from its own table and W, so the
+       overlap at a frame start is formed exactly as within a frame and a
+       table with c[i] + c[W - 1 - i] = 1 keeps the weights summing to 1
+       across any change of table or W. The last symbol of the old frame,
+       ramp-down included, keeps the old table.
+     - unit runs ``tb_cpw:switch_matched`` (32 to 64 taps and back with
+       full-scale samples on both sides of every overlap, output equal to
+       the input within 1 LSB, no saturation), ``tb_cpw:switch_w64``,
+       ``tb_cpw:switch_w24`` and ``tb_cpw:frame``, top-level runs
+       ``tb_top:win_table``, ``tb_top:win_change`` and
+       ``tb_top:win_table_full`` (full-scale tones across a change of table
+       and W, no saturation event), and the model self-tests
+       ``test_window_table_switch_uses_own_table`` and
+       ``test_window_table_switch_linear_to_shorter``
    * - T2
-     - A relock whose new pulse comes within about 200 cycles, with CFR on.
-       Old-frame samples still in the CFR stages meet the lock, which clears
-       the marker flags, so a peak just before the lock takes its excess
-       from the new threshold and its pulse from the latest bank, and with
-       ADVANCE within about 45 cycles of ADVANCE_MAX the first commit after
-       the lock loads the bank that an old pulse still reads.
+     - A relock whose new pulse came within about 200 cycles of the flush
+       end, with CFR on. Old-frame samples still in the CFR stages met the
+       lock, which cleared the marker flags, so a peak just before the lock
+       took its excess from the new threshold and its pulse from the latest
+       bank, and with ADVANCE within about 45 cycles of ADVANCE_MAX the first
+       commit after the lock loaded the bank that an old pulse still read.
      - medium
-     - Not fixed in this release. Only the samples of the old frame that
-       drain through the CFR right after such a relock are affected. Listed
-       in the known issues.
-     - none yet; unit runs ``tb_cfr:cfr_reload_s0`` and
-       ``tb_cfr:cfr_reload_s1`` cover a load during a relock without old
-       samples in flight
+     - The timer holds the flush of a relock for FLUSH_DRAIN = 1,024 cycles,
+       longer than the back end needs to empty (2 + L_OUT + 4 x 63 = 763
+       cycles), so no sample of the old stream is in the DUC, mixer or CFR
+       at the next lock. ``STATUS[2]`` (flush busy) covers the drain, so
+       software sees when a pulse can lock. ``tba_cfr`` asserts that no
+       sample entered it in the CFR_LAT cycles before a lock.
+     - top-level runs ``tb_top:relock_quick`` (CFR on, frequent peaks, a
+       pulse inside the drain ignored, lock at the earliest pulse, every
+       port word zero up to the new first gate, both stages checked sample
+       by sample), ``tb_top:relock_quick_bypass`` (accuracy check) and
+       ``tb_top:relock_quick_max`` (ADVANCE_MAX with a table change at the
+       first commit), unit runs ``tb_timer:timer_drain_*``,
+       ``tb_timer:timer_relock``, ``timer_relock_late`` and
+       ``timer_relock_idle`` (flush end and ``o_flushing`` cycle by cycle)
    * - T3
      - A relock that locks again within about 130 cycles of a commit brings
        the next commit into the table load of the one before, so the load
