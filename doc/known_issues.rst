@@ -17,25 +17,6 @@ reason.
        and the mutants already run side by side. The long pole is the
        thirteen frame-long top-level runs (5.2 to 5.5 million cycles each)
        in the instrumented Verilator model, 9 to 12 minutes each.
-   * - CFR samples in flight at a quick relock
-     - A relock whose new pulse locks within about 200 cycles, with CFR on,
-       meets old-frame samples still in the CFR stages. The lock clears the
-       per-antenna marker flags, so a peak just before the lock can take its
-       excess from the new threshold and its pulse from the latest bank, and
-       with ADVANCE within about 45 cycles of ADVANCE_MAX the first commit
-       after the lock loads the bank that an old pulse still reads (the
-       bank assertion of ``tba_cfr`` fires). Only the last samples of the old
-       frame, which drain after the relock, are affected. Found by reading
-       the specification (design review row T2). No test reaches it yet and
-       the design is not changed in this release.
-   * - Window overlap across a change of table or W
-     - The first symbol of a frame applies the old frame's table, read with
-       the new W, to its predecessor's suffix. Where the table or W changes,
-       the overlap weights need not sum to 1: from a 32-tap to a 64-tap
-       raised cosine the old suffix is cut for the first 32 samples and the
-       sum reaches 1.54 a little later, where full-scale samples saturate
-       (design review row T1). The specification states the rule and what
-       software should keep.
    * - Peak-cancellation switch at the top level checks stage 0 only
      - ``tb_top:cfr_switch`` sets stage 1's thresholds above stage 0's to keep
        peak decisions clear of near-ties, so stage 1 finds almost no peaks
