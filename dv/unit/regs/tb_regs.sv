@@ -1444,6 +1444,393 @@ module tb_regs;
     bp_pct = saved_bp;
   endtask
 
+  // RESTARTED LOAD AND WRITES BEHIND A HELD ONE
+  localparam longint HELD_UPDATE = LOAD_WORDS + 2;  // commit to the update of a held table write
+
+  typedef struct {
+    longint cycle;
+    int     ring;
+    int     tail;
+  } doorbell_t;
+
+  doorbell_t doorbells_q[$];
+
+  // Doorbell pulses with the tail index on the port
+  always @(negedge clk) begin
+    #0.3;
+    for (int c = 0; c < N_CAR; c++) begin
+      if (rst_n && ring_tail_wr[c]) begin
+        doorbell_t p;
+        p.cycle = cyc;
+        p.ring  = c;
+        p.tail  = int'(ring_tail[c]);
+        doorbells_q.push_back(p);
+      end
+    end
+  end
+
+  // Response cycles and codes of the timed writes below
+  longint timed_b[2];
+  logic [1:0] timed_resp[2];
+
+  // Write with AW and W valid in cycle h, which must find both readies high,
+  // so that its handshake cycle is h
+  task automatic timed_write(int slot, longint h, logic [11:0] addr, logic [31:0] data);
+    while (cyc < h) next_cycle();
+    n_checks++;
+    if (!awready || !wready) fail($sformatf("channels busy at the timed write of cycle %0d", h));
+    axi_write(addr, data, 4'hF, timed_resp[slot], 0, 0);
+    timed_b[slot] = b_rise_cycle;
+  endtask
+
+  // Read with its AR handshake in cycle c; the value is taken in c + 1
+  task automatic timed_read(longint c, logic [11:0] addr, string what, logic [31:0] exp);
+    logic [31:0] v;
+    logic [ 1:0] resp;
+    logic [31:0] small_copy;
+    while (cyc < c) next_cycle();
+    n_checks++;
+    if (!arready) fail($sformatf("read channel busy at cycle %0d", c));
+    axi_read(addr, v, resp, small_copy);
+    expect32($sformatf("%s (AR in cycle %0d)", what, c), v, exp);
+    expect32("table read response", 32'(resp), 32'(AXI_RESP_OKAY));
+  endtask
+
+  // A table write held across a restarted load: commit in k, a second one
+  // in k2 = k + restart, the table write's handshake in h. Every load sends
+  // the table registers as they read in its own commit cycle, and the frame
+  // bank of each commit takes the shadow of that cycle.
+  task automatic test_load_restart_write();
+    int saved_bp;
+    saved_bp = bp_pct;
+    bp_pct   = 0;
+    fill_tables(100, 1'b0);
+    for (int j = 0; j < 9; j++) begin
+      load_t       words_first;
+      load_t       words_second;
+      cfg_t        bank_first;
+      cfg_t        bank_second;
+      longint      k;
+      longint      k2;
+      longint      k3;
+      longint      h;
+      longint      reg_at;  // handshake of a non-table shadow write, or -1
+      int          restart;
+      int          n;
+      logic [31:0] d;
+      logic [31:0] reg_data;
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      logic [31:0] thresh_data;
+      load_t       words_next;
+      bit          held;
+
+      fill_tables(5, 1'b0);
+      thresh_data = $urandom;
+      wr(12'h050, thresh_data);
+      model_write(find(12'h050), thresh_data, 4'hF);
+      k = cyc + 8;
+      case (j)
+        0, 1: restart = 1;
+        5, 6: restart = LOAD_WORDS;
+        default: restart = 4 + $urandom_range(LOAD_WORDS - 8);
+      endcase
+      k2 = k + restart;
+      reg_at = -1;
+      case (j)
+        0: h = k;  // in the first commit cycle
+        1: h = k2;  // in the second commit cycle, one cycle later
+        2: begin
+          h = k + 3 + $urandom_range(restart - 4);  // between the commits, behind a shadow write
+          reg_at = k + 1;
+        end
+        3: h = k2;
+        4: begin
+          h = k2 + 1 + $urandom_range(LOAD_WORDS - 2);  // inside the restarted load
+          reg_at = k2 - 1;
+        end
+        5: h = k + LOAD_WORDS - 1;  // last cycle before the second commit
+        6: begin
+          h = k2 + LOAD_WORDS;  // last cycle of the restarted hold
+          reg_at = k2 - 1;
+        end
+        7: h = k - 1;  // update in k, so in both loads
+        default: begin
+          h = k + 1 + $urandom_range(restart - 1);
+        end
+      endcase
+      held = (h >= k);
+      n = $urandom_range(LOAD_WORDS - 1);
+      d = $urandom;
+      reg_data = $urandom;
+      old_value = model[table_addr(n)];
+      new_value = d & regs_q[find(table_addr(n))].mask;
+      for (int slot = 0; slot < 2; slot++) timed_b[slot] = -1;
+      doorbells_q.delete();
+
+      // the writes, a read inside the restarted load and one at the update edge
+      fork
+        begin
+          if (reg_at >= 0) timed_write(1, reg_at, 12'h054, reg_data);
+          timed_write(0, h, table_addr(n), d);
+        end
+        begin
+          longint rd_at;
+          if (held) begin
+            rd_at = (h > k2) ? h + 2 : k2 + 2 + $urandom_range(100);
+            if (rd_at <= k2 + 180)
+              timed_read(rd_at, table_addr(n), "held word inside the restarted load", old_value);
+            if (j % 2 == 0)
+              timed_read(k2 + HELD_UPDATE - 2, table_addr(n), "held word in the last load cycle",
+                         old_value);
+            else
+              timed_read(k2 + HELD_UPDATE - 1, table_addr(n), "held word in its update cycle",
+                         new_value);
+          end
+        end
+      join_none
+
+      // both commits, with the frame bank read right after each
+      if (h < k) begin
+        while (cyc < h + 1) next_cycle();
+        model_write(find(table_addr(n)), d, 4'hF);
+      end
+      words_first = table_words();
+      bank_first  = cfg_of_model();
+      drive_commit_at(k);
+      n_checks++;
+      if (cfg !== bank_first) fail($sformatf("case %0d: frame bank after the first commit", j));
+      if (reg_at >= 0) begin
+        while (cyc < reg_at + 1) next_cycle();
+        model_write(find(12'h054), reg_data, 4'hF);
+      end
+      words_second = table_words();
+      bank_second  = cfg_of_model();
+      drive_commit_at(k2);
+      n_checks++;
+      if (cfg !== bank_second) fail($sformatf("case %0d: frame bank after the restart", j));
+      if (reg_at >= 0 && cfg.cfr_thresh[1] != reg_data[15:0])
+        fail($sformatf("case %0d: shadow write of cycle %0d missed the restart", j, reg_at + 1));
+      wait fork;
+
+      // the held write takes effect after the restarted load, never before
+      n_checks++;
+      if (timed_resp[0] !== AXI_RESP_OKAY) fail($sformatf("case %0d: table write response", j));
+      n_checks++;
+      if (held && timed_b[0] != k2 + HELD_UPDATE)
+        fail($sformatf(
+             "case %0d: table write of cycle %0d (commits %0d, %0d) updated in %0d, expected %0d",
+             j,
+             h,
+             k,
+             k2,
+             timed_b[0],
+             k2 + HELD_UPDATE
+             ));
+      if (!held && timed_b[0] != h + 1)
+        fail($sformatf("case %0d: table write before the commit updated in %0d", j, timed_b[0]));
+      if (reg_at >= 0 && timed_b[1] != reg_at + 1)
+        fail($sformatf("case %0d: shadow write held by the load", j));
+      if (held) model_write(find(table_addr(n)), d, 4'hF);
+      check_load(k, words_first, (restart < LOAD_WORDS) ? restart : LOAD_WORDS);
+      check_load(k2, words_second);
+      repeat (4) next_cycle();
+      check_no_load("after a restarted load");
+      n_checks++;
+      if (doorbells_q.size() != 0) fail("doorbell pulse without a doorbell write");
+
+      // the next commit sends the held write
+      k3 = cyc + 3;
+      drive_commit_at(k3);
+      words_next = table_words();
+      check_load(k3, words_next);
+      n_checks++;
+      if (held && (words_second[n] !== old_value || words_next[n] !== new_value))
+        fail($sformatf("case %0d: word %0d not taken by the load after the held write", j, n));
+      if (!held && (words_first[n] !== new_value || words_second[n] !== new_value))
+        fail($sformatf("case %0d: write updated in the commit cycle missing from a load", j));
+    end
+    wr(12'h010, 32'h1FFFF);
+    bp_pct = saved_bp;
+  endtask
+
+  // Two writes issued back to back: the second one's AW and W are valid
+  // from the cycle after the first one's handshake, and BREADY stays high.
+  // Records the handshake and response cycles of both.
+  longint pair_aw[2];
+  longint pair_w[2];
+  longint pair_b[2];
+  logic [1:0] pair_resp[2];
+
+  task automatic write_pair(longint h, logic [11:0] addr_first, logic [31:0] data_first,
+                            logic [11:0] addr_second, logic [31:0] data_second);
+    int aw_next;
+    int w_next;
+    int b_next;
+    logic [11:0] addrs[2];
+    logic [31:0] datas[2];
+    addrs = '{addr_first, addr_second};
+    datas = '{data_first, data_second};
+    aw_next = 0;
+    w_next = 0;
+    b_next = 0;
+    while (cyc < h) next_cycle();
+    n_checks++;
+    if (!awready || !wready) fail($sformatf("channels busy at the write pair of cycle %0d", h));
+    bready = 1'b1;
+    while (b_next < 2) begin
+      awvalid = aw_next < 2;
+      awaddr  = awvalid ? addrs[aw_next] : 'x;
+      wvalid  = w_next < 2;
+      wdata   = wvalid ? datas[w_next] : 'x;
+      wstrb   = wvalid ? 4'hF : 'x;
+      if (bvalid) begin
+        pair_b[b_next] = cyc;
+        pair_resp[b_next] = bresp;
+        b_next++;
+      end
+      if (awvalid && awready) begin
+        pair_aw[aw_next] = cyc;
+        aw_next++;
+      end
+      if (wvalid && wready) begin
+        pair_w[w_next] = cyc;
+        w_next++;
+      end
+      if (cyc > h + 4 * LOAD_WORDS) begin
+        fail("write pair not served");
+        break;
+      end
+      next_cycle();
+    end
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    bready  = 1'b0;
+  endtask
+
+  // A doorbell written right behind a table write held by a load waits for
+  // it. Case 0 has no load, cases 1 to 4 meet one load, case 5 a restarted one.
+  task automatic test_load_doorbell();
+    int saved_bp;
+    saved_bp = bp_pct;
+    bp_pct   = 0;
+    fill_tables(100, 1'b0);
+    for (int j = 0; j < 6; j++) begin
+      load_t       words;
+      longint      k;
+      longint      k2;  // commit the held write waits for
+      longint      h;
+      longint      pulse;
+      longint      served;
+      int          ring;
+      int          n;
+      int          tail;
+      logic [11:0] tail_addr;
+      logic [31:0] d;
+      logic [31:0] v;
+
+      ring = j % N_CAR;
+      tail_addr = 12'h110 + 12'(ring * 'h20);
+      tail = $urandom_range(1023);
+      if (tail == int'(model[tail_addr])) tail = (tail + 1) % 1024;
+      n = $urandom_range(LOAD_WORDS - 1);
+      d = $urandom;
+      words = table_words();
+      doorbells_q.delete();
+      k = cyc + 6;
+      k2 = k;
+      case (j)
+        0: h = k;  // no commit in this case
+        1: h = k;
+        2: h = k + 1 + $urandom_range(LOAD_WORDS - 2);
+        3: h = k + LOAD_WORDS;
+        4: h = k + LOAD_WORDS - 1;
+        default: begin
+          h  = k + 10;
+          k2 = k + 20 + $urandom_range(LOAD_WORDS - 20);
+        end
+      endcase
+      fork
+        write_pair(h, table_addr(n), d, tail_addr, 32'(tail));
+      join_none
+      if (j > 0) drive_commit_at(k);
+      if (k2 != k) drive_commit_at(k2);
+      wait fork;
+      model_write(find(table_addr(n)), d, 4'hF);
+      model_write(find(tail_addr), 32'(tail), 4'hF);
+
+      // order: table write served, then the doorbell's handshakes, then its pulse and response
+      n_checks++;
+      if (pair_resp[0] !== AXI_RESP_OKAY || pair_resp[1] !== AXI_RESP_OKAY)
+        fail($sformatf("case %0d: responses %0d and %0d", j, pair_resp[0], pair_resp[1]));
+      served = (j == 0) ? h + 1 : k2 + HELD_UPDATE;
+      n_checks++;
+      if (pair_b[0] != served)
+        fail($sformatf("case %0d: table write updated in %0d, expected %0d", j, pair_b[0], served));
+      n_checks++;
+      if (pair_aw[1] <= pair_b[0] || pair_w[1] <= pair_b[0])
+        fail($sformatf(
+             "case %0d: doorbell AW in %0d and W in %0d, before the held write's response in %0d",
+             j,
+             pair_aw[1],
+             pair_w[1],
+             pair_b[0]
+             ));
+      n_checks++;
+      if (doorbells_q.size() != 1) begin
+        fail($sformatf("case %0d: %0d doorbell pulses", j, doorbells_q.size()));
+      end else begin
+        pulse = doorbells_q[0].cycle;
+        if (doorbells_q[0].ring != ring || doorbells_q[0].tail != tail)
+          fail($sformatf(
+               "case %0d: doorbell of ring %0d tail %0d, expected ring %0d tail %0d",
+               j,
+               doorbells_q[0].ring,
+               doorbells_q[0].tail,
+               ring,
+               tail
+               ));
+        // the pulse is in the doorbell's update cycle, the cycle after its later handshake
+        if (pulse != pair_b[1] || pulse != 1 + ((pair_aw[1] > pair_w[1]) ? pair_aw[1] : pair_w[1]))
+          fail($sformatf(
+               "case %0d: doorbell pulse in %0d, response in %0d, handshakes in %0d and %0d",
+               j,
+               pulse,
+               pair_b[1],
+               pair_aw[1],
+               pair_w[1]
+               ));
+        // one cycle for the readies after the held write's response, one to the update
+        if (pulse <= served || pulse > served + 2)
+          fail($sformatf(
+               "case %0d: doorbell pulse in %0d, held write served in %0d, bound %0d",
+               j,
+               pulse,
+               served,
+               served + 2
+               ));
+        if (j == 0)
+          $display("%s case 0: no load, table write handshake %0d and update %0d, doorbell pulse %0d",
+                   test_name, h, served, pulse);
+        else
+          $display(
+              "%s case %0d: commit %0d, table write handshake %0d and update %0d, doorbell pulse %0d (commit + %0d)",
+              test_name, j, k2, h, served, pulse, pulse - k2);
+      end
+      rd(tail_addr, v);
+      expect32("tail after the doorbell", v, model[tail_addr]);
+      rd(table_addr(n), v);
+      expect32("table word after the doorbell", v, model[table_addr(n)]);
+      if (j > 0) begin
+        check_load(k, words, (k2 - k < LOAD_WORDS && k2 != k) ? int'(k2 - k) : LOAD_WORDS);
+        if (k2 != k) check_load(k2, words);
+      end
+      check_no_load("after the doorbell case");
+    end
+    wr(12'h010, 32'h1FFFF);
+    bp_pct = saved_bp;
+  endtask
+
   // Table words on o_tbl_wr, known from the first reset on
   always @(negedge clk) begin
     #0.3;
@@ -1557,6 +1944,14 @@ module tb_regs;
     if (test_name == "all" || test_name == "load_reset") begin
       reset_dut(3);
       test_load_reset();
+    end
+    if (test_name == "all" || test_name == "load_restart_write") begin
+      reset_dut(3);
+      test_load_restart_write();
+    end
+    if (test_name == "all" || test_name == "load_doorbell") begin
+      reset_dut(3);
+      test_load_doorbell();
     end
     repeat (LOAD_WORDS + 4) next_cycle();
     check_no_load("end of test");
