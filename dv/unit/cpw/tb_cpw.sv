@@ -198,6 +198,36 @@ module tb_cpw;
     tbl_wr <= '0;
   endtask
 
+  // A load cut after `cut` words and restarted from tap 0 of TBL_WIN0 in the
+  // next cycle, as a commit during a load makes the register file do. Only
+  // the tables that reach their last tap go into the model.
+  task automatic load_restart(win_tables_t cut_tables, int cut, win_tables_t tables,
+                              output longint restart_at);
+    for (int n = 0; n < cut + (N_CAR + 1) * WIN_TAPS; n++) begin
+      tbl_wr_t     w;
+      win_tables_t sent;
+      int          m;
+      int          c;
+      int          i;
+      m    = (n < cut) ? n : n - cut;
+      sent = (n < cut) ? cut_tables : tables;
+      c    = m / WIN_TAPS;
+      i    = m % WIN_TAPS;
+      @(posedge clk);
+      w.valid = 1'b1;
+      w.id    = tbl_id_e'(c);
+      w.tap   = TAP_W'(i);
+      w.last  = (i == WIN_TAPS - 1);
+      w.data  = (c < N_CAR) ? {16'($urandom), sent[c][i]} : $urandom;
+      tbl_wr <= w;
+      if (n == cut) restart_at = out_time + 1;
+      if (c < N_CAR && i == WIN_TAPS - 1)
+        loads.push_back('{car: c, last_time: out_time + 1, coef: sent[c]});
+    end
+    @(posedge clk);
+    tbl_wr <= '0;
+  endtask
+
   // Moves the time base while unlocked, keeping the loads already complete
   task automatic set_time(longint value);
     longint old_time;
@@ -1025,6 +1055,107 @@ module tb_cpw;
     end
   endtask
 
+  // RESTARTED LOADS
+  // Before frame 0 every stream starts one symbol, each placed against two
+  // restarted loads so that its first sample finds a given table in force.
+  // The first load is cut inside TBL_WIN0 and the second inside TBL_WIN1,
+  // after a complete TBL_WIN0. Each stream then plays a symbol of frame 0.
+  // Carrier 0 thus takes two loads before frame 0. The bank each of them
+  // rewrites is not in use, because every symbol on it has left its rising
+  // window and none ramps down before frame 0.
+  localparam longint RESTART_AT[2] = '{-15000, -7000};
+  int restart_cut[2];  // words sent before each restart
+  int restart_first[N_STREAM];  // first symbol of each stream
+  longint restart_time[2];  // output time of the restart's tap 0
+  int restart_load[5];  // model loads: first restart c0 and c1, cut TBL_WIN0, second restart c0 and c1
+
+  function automatic longint start_for(int s, longint first_sample);
+    longint t;
+    t = first_sample - 2 * s;
+    return t - (((t % 16) + 16) % 16);
+  endfunction
+
+  task automatic scenario_restart();
+    longint first[N_STREAM];
+    restart_cut[0] = 1 + $urandom_range(WIN_TAPS - 2);
+    restart_cut[1] = WIN_TAPS + 1 + $urandom_range(WIN_TAPS - 2);
+    first[0] = -21400;
+    first[1] = -19200;
+    // first sample while the first restart rewrites TBL_WIN0 and TBL_WIN1
+    first[2] = RESTART_AT[0] + restart_cut[0] + 40;
+    first[3] = RESTART_AT[0] + restart_cut[0] + 100;
+    first[4] = -13000;
+    first[5] = -11000;
+    // after the cut load's complete TBL_WIN0, and while the restart
+    // rewrites TBL_WIN1 over the cut one
+    first[6] = RESTART_AT[1] + 96 + (restart_cut[1] - WIN_TAPS) / 2;
+    first[7] = RESTART_AT[1] + restart_cut[1] + 36;
+    for (int s = 0; s < N_STREAM; s++) begin
+      restart_first[s] = n_sym;
+      void'(add_run(s, start_for(s, first[s]), 2, 1'b0, 64, 1'b1, 300, 600));
+    end
+  endtask
+
+  task automatic restart_tables();
+    fork
+      begin
+        win_tables_t tables;
+        win_tables_t cut_tables;
+        longint      restart_at;
+        for (int c = 0; c < N_CAR; c++) tables[c] = random_table(32768);
+        load_tables(tables);
+        for (int e = 0; e < 2; e++) begin
+          for (int c = 0; c < N_CAR; c++) begin
+            cut_tables[c] = random_table(32768);
+            tables[c] = random_table(32768);
+          end
+          while (out_time < RESTART_AT[e] - 1) @(posedge clk);
+          load_restart(cut_tables, restart_cut[e], tables, restart_at);
+          restart_time[e] = restart_at;
+          if (e == 0) begin
+            restart_load[0] = loads.size() - 2;
+            restart_load[1] = loads.size() - 1;
+          end else begin
+            restart_load[2] = loads.size() - 3;
+            restart_load[3] = loads.size() - 2;
+            restart_load[4] = loads.size() - 1;
+          end
+        end
+      end
+    join_none
+  endtask
+
+  // Each first symbol took the table the scenario aimed at, and the partly
+  // written bank was being sent at its first sample where it should be
+  task automatic check_restart_scenario();
+    int want[N_STREAM];
+    want = '{0, 1, 0, 1, restart_load[0], restart_load[1], restart_load[2], restart_load[1]};
+    for (int s = 0; s < N_STREAM; s++) begin
+      int     k;
+      longint t;
+      k = restart_first[s];
+      t = sample_time(k, 0);
+      if (!syms[k].accepted || !whole(k) || symbol_load(k, t) != want[s])
+        fail($sformatf("restart: stream %0d symbol at %0d on load %0d, aimed at %0d", s, t,
+                       symbol_load(k, t), want[s]));
+      if (syms[k+1].accepted && symbol_load(k + 1, sample_time(k + 1, 0)) != restart_load[3 + s % N_CAR])
+        fail($sformatf("restart: stream %0d frame 0 symbol not on the last load", s));
+    end
+    // streams 2 and 3 start after the first restart and before its tables count
+    if (sample_time(restart_first[2], 0) <= restart_time[0] ||
+        sample_time(restart_first[2], 0) >= loads[restart_load[0]].last_time + LOAD_LEAD ||
+        sample_time(restart_first[3], 0) >= loads[restart_load[1]].last_time + LOAD_LEAD)
+      fail("restart: streams 2 and 3 missed the first restart");
+    // stream 6 between the cut load's TBL_WIN0 and the restart's, stream 7
+    // after the cut TBL_WIN1 taps and before the restart's TBL_WIN1 counts
+    if (sample_time(restart_first[6], 0) >= loads[restart_load[3]].last_time + LOAD_LEAD ||
+        sample_time(restart_first[7], 0) <= restart_time[1] ||
+        sample_time(restart_first[7], 0) >= loads[restart_load[4]].last_time + LOAD_LEAD)
+      fail("restart: streams 6 and 7 missed the second restart");
+    $display("restart: loads cut after %0d and %0d words, restarts at %0d and %0d",
+             restart_cut[0], restart_cut[1], restart_time[0], restart_time[1]);
+  endtask
+
   // MAIN
   localparam longint RESET_AT = 16 * 2000;
   localparam int SWITCH_OVERLAP[5] = '{0, 1, 2, 4, 7};
@@ -1238,6 +1369,7 @@ module tb_cpw;
           scenario_switch(win);
         end
         "unlocked": scenario_unlocked();
+        "restart": scenario_restart();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
 
@@ -1252,6 +1384,7 @@ module tb_cpw;
       end else begin
         bring_up();
         if (test_name == "switch") switch_tables();
+        else if (test_name == "restart") restart_tables();
         else start_tables();
       end
       fork
@@ -1311,6 +1444,7 @@ module tb_cpw;
       if (matched && sat_beats != 0)
         fail($sformatf("%0d samples saturated with matched raised cosines", sat_beats));
     end
+    if (test_name == "restart") check_restart_scenario();
     // Streams 0 and 1 start before the load made while locked, with W of 40 and 43
     if (test_name == "relock" && load_in_force(0, 0) != relock_load)
       fail("frame 0 after the relock does not use the table loaded while unlocked");
