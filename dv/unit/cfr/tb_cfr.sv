@@ -15,6 +15,7 @@ module tb_cfr;
   localparam real EVM_TARGET = 0.05;
   localparam int N_GEN_MODEL = 4;
   localparam int N_SET = 2;  // settings before and after a change
+  localparam int RESTART_LEAD = 200;  // samples from the restarted commit to the change
 
   logic      clk = 1'b0;
   logic      rst_n = 1'b0;
@@ -235,17 +236,49 @@ module tb_cfr;
     send_tables(set);
   endtask
 
+  // A load whose pulse table is cut after restart_cut taps by a second
+  // commit, so the register file sends the whole load again from the first
+  // window tap. The cut taps are random and their length is never taken.
+  int restart_cut;
+  int restart_mark;  // sample of the marker that meets the restarted load
+  int restart_cycle;  // input cycle of the restart's first word
+  int restart_last_cycle;  // input cycle of the restart's last pulse tap
+  int restart_mark_cycle;  // input cycle of the marker on antenna 0
+
+  task automatic commit_restart(int set);
+    cfg.cfr_pulse_len = (set_len[set] == PULSE_TAPS) ? 7'd1 : 7'(PULSE_TAPS);
+    repeat (3) @(negedge clk);
+    for (int n = 0; n < 2 * PULSE_TAPS + restart_cut; n++) begin
+      @(negedge clk);
+      tbl_wr.valid = 1'b1;
+      tbl_wr.id    = tbl_id_e'(n / PULSE_TAPS);
+      tbl_wr.tap   = TAP_W'(n % PULSE_TAPS);
+      tbl_wr.last  = (n % PULSE_TAPS) == PULSE_TAPS - 1;
+      tbl_wr.data  = $urandom();
+    end
+    cfg.cfr_pulse_len = 7'(set_len[set]);
+    restart_cycle = cycles + 2;
+    send_tables(set);
+    restart_last_cycle = restart_cycle + 3 * PULSE_TAPS - 1;
+  endtask
+
   // STIMULUS
   // A change is "thresh", "bypass" or "switch" (threshold, length and pulse)
   // at every antenna's second marker, or "reload": new settings loaded while
-  // the stream is stopped for a relock.
+  // the stream is stopped for a relock. "restart" changes length and pulse
+  // through a restarted load, with one more marker while it runs that must
+  // keep the old pulse. The threshold stays the same, because that marker
+  // would take the new threshold with the old pulse and the model ties the
+  // two to one set.
   int    relock_at = -1;
   string change;
   int    change_at = 1500;
   int    thresh2;
 
   function automatic int set_at(int a, int n);
-    if ((change == "thresh" || change == "switch") && n >= change_at + mark_off[a]) return 1;
+    if ((change == "thresh" || change == "switch" || change == "restart")
+        && n >= change_at + mark_off[a])
+      return 1;
     if (change == "reload" && relock_at > 0 && n >= relock_at) return 1;
     return 0;
   endfunction
@@ -262,6 +295,11 @@ module tb_cfr;
         join_none
       end
       if (n == change_at - 100 && change == "bypass") cfg.cfr_bypass = 2'b11;
+      if (n == change_at - RESTART_LEAD && change == "restart") begin
+        fork
+          commit_restart(1);
+        join_none
+      end
       if (n == relock_at) begin
         @(negedge clk);
         beat = '0;
@@ -280,6 +318,7 @@ module tb_cfr;
         beat.sof   = x_sof[a][n];
         beat.iq.i  = 16'(x_i[a][n]);
         beat.iq.q  = 16'(x_q[a][n]);
+        if (a == 0 && n == restart_mark) restart_mark_cycle = cycles + 1;
       end
     end
     @(negedge clk);
@@ -550,6 +589,18 @@ module tb_cfr;
     end
   endtask
 
+  // The middle marker met the restarted load at the stage under test
+  task automatic check_restart(int stage);
+    int mark;
+    mark = restart_mark_cycle + stage * CFR_STAGE_LAT;
+    $display("tb_cfr: pulse load cut after %0d taps, restart in cycle %0d, last tap in %0d, marker at stage %0d in %0d",
+             restart_cut, restart_cycle, restart_last_cycle, stage, mark);
+    if (mark <= restart_cycle || mark >= restart_last_cycle) begin
+      errors++;
+      $error("tb_cfr: the middle marker missed the restarted load");
+    end
+  endtask
+
   task automatic make_spikes();
     int n;
     n_samples = 3000;
@@ -559,7 +610,8 @@ module tb_cfr;
         x_i[a].push_back(int'($urandom_range(400)) - 200);
         x_q[a].push_back(int'($urandom_range(400)) - 200);
         x_gate[a].push_back(1'b1);
-        x_sof[a].push_back(k == 40 + mark_off[a] || (change != "" && k == change_at + mark_off[a]));
+        x_sof[a].push_back(k == 40 + mark_off[a] || (change != "" && k == change_at + mark_off[a])
+                           || k == restart_mark);
       end
       // peaks close to the start of the stream and of a restart
       x_i[a][5] = thresh + 3000;
@@ -595,6 +647,10 @@ module tb_cfr;
       end
       if (change == "switch") place_around(a, change_at + mark_off[a]);
       if (change == "reload") place_around(a, relock_at + 4);
+      if (change == "restart") begin
+        place_around(a, restart_mark);
+        place_around(a, change_at);
+      end
     end
   endtask
 
@@ -633,11 +689,17 @@ module tb_cfr;
     rms = 4000.0;
     thresh = $rtoi(rms * $pow(10.0, 8.0 / 20.0) + 0.5);
     thresh2 = thresh + 2500;
-    new_table = change == "switch" || change == "reload";
+    new_table = change == "switch" || change == "reload" || change == "restart";
+    // middle marker halfway through the restarted load, as stage 0 or 1 sees it
+    if (!$value$plusargs("cut=%d", restart_cut)) restart_cut = 40;
+    restart_mark = -1;
+    if (change == "restart")
+      restart_mark = change_at - RESTART_LEAD
+          + (2 * PULSE_TAPS + restart_cut + 3 * PULSE_TAPS / 2 - stage * CFR_STAGE_LAT) / 4;
     make_pulse(pulse_len);
     keep_pulse(0, pulse_len, $test$plusargs("wild_pulse"), 1'b0);
     set_thresh[0] = thresh;
-    set_thresh[1] = (change == "thresh" || new_table) ? thresh2 : thresh;
+    set_thresh[1] = (change == "thresh" || (new_table && change != "restart")) ? thresh2 : thresh;
     if (new_table) begin
       make_pulse(len2);
       keep_pulse(1, len2, 1'b0, 1'b1);
@@ -682,6 +744,7 @@ module tb_cfr;
       end
     end else if (test_name == "directed") begin
       check_directed(stage);
+      if (change == "restart") check_restart(stage);
     end else begin
       measure_ofdm(n_sym);
     end
