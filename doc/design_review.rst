@@ -230,9 +230,20 @@ whose covering test does not exist yet says so.
        ends. The specification now says so, and states that a restarted load
        replaces the one before at the CP unit.
      - unit runs ``tb_regs:regs_load`` (commits that restart a load after 1,
-       191, 192 and 193 cycles) and ``tb_regs:regs_load_write`` (a table
-       write held until k + 194). No run yet holds a table write across a
-       restarted load or restarts a load at the CP unit or the CFR
+       191, 192 and 193 cycles), ``tb_regs:regs_load_write`` (a table write
+       held until k + 194) and ``tb_regs:regs_load_restart_write`` (a table
+       write held across a load restarted in k', updated and answered in
+       k' + 194 and read as the old value up to then, each load and frame
+       bank taken from its own commit), ``tb_cpw:restart_s1`` and
+       ``tb_cpw:restart_s2`` (window loads cut inside TBL_WIN0 and inside
+       TBL_WIN1, a symbol starting during the restart keeps the old table and
+       later symbols take the restarted one, sample by sample), and
+       ``tb_cfr:cfr_restart_s0``, ``tb_cfr:cfr_restart_s1`` and
+       ``tb_cfr:cfr_restart_first_s0`` (pulse load cut after 40, 63 and 1
+       taps, a marker during the restart keeps the old pulse and the next
+       marker takes the new one). With the relock drain two commits at the
+       top level are at least about 1,057 cycles apart, so a load can no
+       longer restart there.
    * - T4
      - Writes are served one at a time, so a doorbell written right behind a
        table write held by a load waits up to about 194 cycles, which the
@@ -241,6 +252,10 @@ whose covering test does not exist yet says so.
      - low
      - The architecture notes now say so and ask software to ring
        time-critical doorbells before writing the next frame's tables.
-     - none yet. ``tb_regs:regs_load_write`` shows that a register write
-       alone inside a load is not held, but no run sends a write right
-       behind a held table write and checks that it waits
+     - unit run ``tb_regs:regs_load_doorbell``: a doorbell issued right
+       behind a table write held by the load of a commit in k (the write in
+       the commit cycle, inside the load and in its last held cycle) is
+       accepted only after the held write's response in k + 194, and its
+       pulse and response come in k + 196. Behind a load restarted in k' they
+       come in k' + 196. ``tb_regs:regs_load_write`` shows that a register
+       write alone inside a load is not held.

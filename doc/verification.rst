@@ -324,18 +324,22 @@ tba_grid        compression rounding and saturation (32703, 32704, 32767,
 tba_timer       symbol records, TDD and DwPTS cut, commit cut-off, pulse
                 errors, relock
 tba_cpw         CP, window overlap across CP changes, ramp-down, window table
-                change at the frame marker
+                change at the frame marker, table loads restarted before
+                their last tap
 tba_mix         NCO phase, gain, gate, carrier sum saturation, delay change
 tba_cfr         peak rule, lowest free generator and skips, pulse lengths 1
                 to 64, threshold, bypass and table switch at each antenna's
-                marker, relock, PAPR and added EVM on OFDM-like input
+                marker, relock, a pulse load restarted across a marker, PAPR
+                and added EVM on OFDM-like input
 tba_dac         port word of every sample, zeros for closed gates, drains and
                 restarts, power, peak and clip meters
 tba_duc         impulse and random streams against a model of both filters,
                 stream independence, saturation, relock
 tba_regs        register map and access types, shadow and commit, commands,
                 interrupts, counter saturation, table load and its restarts,
-                held table writes, reset in mid-load, random back-pressure
+                held table writes, a table write held across a restarted
+                load, a doorbell behind a held table write, reset in mid-load,
+                random back-pressure
 ==============  ==============================================================
 
 Top level
