@@ -91,7 +91,7 @@ tba_pool   3,673   462         30,668       +882        ``rd_en_r`` to the macro
 tba_sched  17,195  4,808       2,414        +15         ``i_page_free`` to ``u_pages.list_cnt_r``
 tba_dma    12,870  3,566       1,803        0           ``i_ring_cfg`` to ``g_ring[0].u_ring.e_daddr_r``
 tba_regs   22,388  5,776       3,039        +1          ``u_cnt.inc_r`` to ``u_cnt.count_r``
-tba_timer  2,902   805         403          +3          ``i_relock`` to ``seq_r``
+tba_timer  2,892   805         403          +11         ``a_r`` to ``b_r`` (a compare stage)
 tba_duc    22,560  9,098       3,897        +4          ``u_hb2.g_pair[0].u_mul_i.lo_r`` to ``prod_r``
 tba_dac    5,258   1,389       703          +2          ``tag4_r`` to ``acc_r``
 =========  ======  ==========  ===========  ==========  ===========================================================
@@ -118,7 +118,7 @@ tba_mix    22,871  1       24,287      +127.45   +42.23   +799.08   +13.60   equ
 tba_pool   3,673   88      78,153      +581.55   +77.91   +998.98   +20.55   equal
 tba_sched  17,195  0       6,017       +692.98   +49.31   +1095.85  +15.65   equal
 tba_dma    12,870  0       4,491       +118.04   +47.37   +587.72   +20.65   equal
-tba_timer  2,902   0       24,287      +372.52   +55.98   +627.80   +19.06   equal
+tba_timer  2,892   0       24,287      +456.75   +23.81   +639.14   +14.54   equal
 tba_dac    5,258   0       24,287      +431.52   +44.26   +1023.01  +15.89   equal
 =========  ======  ======  ==========  ========  =======  ========  =======  ===========
 
