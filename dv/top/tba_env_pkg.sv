@@ -14,6 +14,7 @@ package tba_env_pkg;
   `include "tba_capture.sv"
   `include "tba_env.sv"
   `include "tba_tests_tables.sv"
+  `include "tba_tests_cfr1.sv"
   typedef class tba_timing_tests;
   `include "tba_rand_cfg.sv"
   `include "tba_stim.sv"

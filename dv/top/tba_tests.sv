@@ -200,6 +200,11 @@ class tba_tests;
         tables.run(name, cfg);
         return;
       end
+      "cfr_switch_s1": begin
+        tba_cfr1_tests cfr1 = new(env);
+        cfr1.run(name, cfg);
+        return;
+      end
       "crand": begin
         tba_tests_rand t = new(env);
         t.crand();

@@ -1,0 +1,45 @@
+class tba_cfr1_tests extends tba_table_tests;
+
+  function new(tba_env env);
+    super.new(env);
+  endfunction
+
+  task run(string name, tba_cfg cfg);
+    case (name)
+      "cfr_switch_s1": cfr_switch_s1(cfg);
+      default: env.error({"unknown CFR stage 1 test ", name});
+    endcase
+    env.summary(name);
+  endtask
+
+  // STAGE 1 SETTINGS SWITCH
+  // Stage 0 is bypassed in both frames, so stage 1 sees the mixer output.
+  // Threshold, pulse table and length of stage 1 change at the first frame
+  // boundary, and the four antennas have their own delays, so each one
+  // switches at its own marker. The second threshold is low, about 1.4 times
+  // the RMS, to put peaks between the markers of different antennas, and the
+  // short pulse keeps the generators from running out on most of them.
+  // Stage 0's threshold changes too and must have no effect.
+  task cfr_switch_s1(tba_cfg cfg);
+    longint p;
+    tba_cfg next;
+    cfg.car_en = '{1, 1};
+    cfg.tdd = '{2'd0, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd0};
+    cfg.nco[0] = 32'hF000_0000;
+    cfg.nco[1] = 32'h1000_0000;
+    cfg.ant_delay = '{0, 63, 17, 40};
+    cfg.cfr_bypass = 2'b01;
+    cfg.cfr_thresh[0] = 16'd7000;
+    cfg.cfr_thresh[1] = 16'd6400;
+    cfg.set_cfr_pulse(47, 0.14);
+    next = cfg.copy();
+    next.cfr_thresh[0] = 16'd6000;
+    next.cfr_thresh[1] = 16'd4400;
+    next.set_cfr_pulse(21, 0.15);
+    length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + tba_pkg::FRAME_CYC + 16 * 30720 + 60000);
+    setup(cfg, length, p, next);
+    env.commit_next(next);
+    env.wait_until(p + length);
+    env.finish(p, p + length);
+  endtask
+endclass
