@@ -83,8 +83,9 @@ module tba_bus_coverage
   end
 
   // COVER PROPERTIES
-  // RREADY held low while a beat waits
-  r_backpressure: cover property (@(posedge clk) rst_n && axi.rvalid === 1'b1 && axi.rready === 1'b0);
+  // RVALID dropped inside a grid burst
+  r_grid_gap: cover property (@(posedge clk)
+      r_take && axi.rid === AXI_ID_GRID && axi.rlast !== 1'b1 ##1 rst_n && axi.rvalid !== 1'b1);
 
   // block reset entered with reads of DDR in flight
   reset_mid_traffic: cover property (@(posedge clk) rst_n && reads_open > 0 ##1 !rst_n);
