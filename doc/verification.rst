@@ -258,8 +258,30 @@ that antenna's frame marker (sample 0 of frame f leaving with frame f's
 delay), and a peak takes its whole pulse from the settings in force at its
 own sample. A sample may differ from the model by the sample bound of the
 Accuracy section plus 6 LSB for the CORDIC. The check fails if an antenna has
-no stage-0 peak within 200 samples of a frame marker, because such a run
-cannot show the switch.
+no peak within 200 samples of a frame marker in the first stage that is on in
+some bank, or if that stage has no matched peak with the settings of each
+frame, because such a run cannot show the switch.
+
+The model cannot decide a peak whose comparison with a neighbour or with the
+threshold is closer than the input error the stage allows for: 9.5 LSB for
+stage 0, and for stage 1 9.5 LSB where stage 0 is bypassed and 15.5 LSB where
+it is on. Such a decision is ambiguous. We leave unsettled the samples it can
+change, its own pulse and the pulses of later peaks that find at most one
+generator free while it holds one, and in stage 1 also the peaks that fall
+in samples left unsettled by stage 0. Every settled sample must match. An
+unsettled sample that differs is excused and counted, and the check fails if
+more than 1 % of an antenna's transmitted samples are excused. The summary
+gives per antenna the ambiguous decisions, the threshold ties among them,
+the unsettled and excused samples, and the matched peaks of the checked stage
+in the 200 samples before and after each marker.
+
+In ``cfr_switch_s1`` stage 1 finds about 7,800 peaks per antenna, skips about
+480 of them, and the samples it leaves unsettled are about 14 % of the
+transmitted ones. The low second threshold puts peaks between the markers of
+the four antennas. On the model, a stage 1 that switched at antenna 0's
+marker on every antenna, or 42 samples early (when the marker enters
+stage 0), differs from it by more than the tolerance on 5 to 44 settled
+samples of each of antennas 1, 2 and 3, so the run catches both.
 
 ``tba_model.Model.zero_regions(ant, lo, hi)`` returns the DAC slot intervals
 with no gate open on an antenna. Both checks assert exact zeros there, which
@@ -366,6 +388,9 @@ Test                Stimulus                                   Capture check
                     carriers transmit
 ``cfr_switch``      CFR thresholds, pulse and length changed   CFR model, sample
                     at a frame boundary, delays 0 and 63       by sample
+``cfr_switch_s1``   stage 0 bypassed, stage 1 threshold,       CFR model, sample
+                    pulse and length changed at a frame        by sample
+                    boundary, delays 0, 63, 17 and 40
 ``crand_s1`` to     constrained-random banks for two frames    accuracy
 ``crand_s8``        (RB counts, carriers up to the band
                     edges and at the closest spacing, CP per
@@ -463,11 +488,25 @@ runs reach are marked ``release`` there.
      - reads in flight after an AR handshake (1, 2 to 7, 8); first-beat
        latency below 256 cycles, below 2 us (983 cycles), at least 2 us; read
        ID crossed with OKAY and SLVERR; write response OKAY and SLVERR
-   * - ``r_backpressure``, ``reset_mid_traffic``,
+   * - ``r_grid_gap``, ``reset_mid_traffic``,
        ``reset_first_cycle_read``
      - cover properties in ``tba_bus_coverage``
-     - RVALID high with RREADY low; reset entered with reads in flight; a
-       register read offered in the first cycle after reset and answered
+     - RVALID low in the cycle after a grid beat that was not the last of its
+       burst; reset entered with reads in flight; a register read offered in
+       the first cycle after reset and answered
+
+The plan has no bin for RREADY low while RVALID is high. The grid store takes
+a beat in every cycle (Grid store, Writing a slot) and descriptor beats are
+always taken, so RREADY never drops while a beat waits. The gap bin covers
+the stall the block must ride through instead, an interconnect that pauses
+R inside a burst.
+
+``late_sym`` is not reached at the top level. A job is ready at the latest at
+its grid deadline, and the IFFT starts the eight jobs of one T by about
+T - 9,216, well before the start deadline of T - 4,384, so no stimulus within
+the specification makes a symbol late. ``dv/cover_unmet.txt`` gives the
+numbers. The late path runs in the unit runs ``tb_cpw:late_s1`` and
+``tb_cpw:late_s2``.
 
 A late descriptor zeroes its symbol as a missing one, so ``late_desc`` is the
 zero symbol whose own descriptor then got status late. ``bus_err`` and

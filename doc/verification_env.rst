@@ -392,6 +392,12 @@ Test                Stimulus
                     delays 0, 63, 0 and 63, thresholds, pulse and length (63
                     to 31 taps) changed at the first frame boundary, checked
                     sample by sample against the peak-cancellation model
+``cfr_switch_s1``   the same frames with stage 0 bypassed, so stage 1 sees
+                    the mixer output, delays 0, 63, 17 and 40, stage 1
+                    threshold from 6,400 to 4,400 (about 2.0 and 1.4 times
+                    the RMS) and pulse from 47 to 21 taps at the first frame
+                    boundary, stage 0 threshold changed as well, checked
+                    sample by sample against the peak-cancellation model
 ``frames20``        +frames=N frames (20 by default) at full load, checked on
                     the fly, below
 ``crand``           a random bank for each of the first two frames, the
@@ -428,8 +434,8 @@ without them.
 ``tba_bus_coverage``, instantiated in ``tb_top``, watches the AXI4 and
 AXI4-Lite interfaces. It keeps the reads in flight and a queue of AR cycles
 per ID, since bursts of one ID return in order, and samples its covergroups
-on the handshakes. Its cover properties catch read-data back-pressure, a
-reset entered with reads in flight and the register read in the first cycle
+on the handshakes. Its cover properties catch a pause of RVALID inside a
+grid burst, a reset entered with reads in flight and the register read in the first cycle
 after reset.
 
 Timing over 20 frames
