@@ -17,13 +17,6 @@ reason.
        and the mutants already run side by side. The long pole is the
        thirteen frame-long top-level runs (5.2 to 5.5 million cycles each)
        in the instrumented Verilator model, 9 to 12 minutes each.
-   * - Peak-cancellation switch at the top level checks stage 0 only
-     - ``tb_top:cfr_switch`` sets stage 1's thresholds above stage 0's to keep
-       peak decisions clear of near-ties, so stage 1 finds almost no peaks
-       there and its switch is checked at the top level by one peak at most.
-       The unit runs ``tb_cfr:cfr_switch_s1`` and
-       ``tb_cfr:cfr_thresh_change_offsets_s1`` check stage 1 sample by
-       sample.
    * - Accuracy at low signal level
      - The error floor of the chain is about -78.5 dBFS. The 60 dB target
        holds at the tested levels (about -8 dBFS rms), but below about
@@ -35,9 +28,12 @@ reason.
        order only with an 8-bit time. Hand-off order per stream and one grid
        per stream are checked by simulation assertions only.
    * - Cover bins not reached
-     - Four of the 75 bins of the test plan are not hit by the CI runs: a late
-       symbol at the top level and read-data back-pressure, which no run
-       reaches, and relock to a pulse in the same phase or one cycle off the
-       old train, which only the frame-long release runs reach
-       (``make timing20``). ``dv/cover_unmet.txt`` gives the reason for each,
-       and ``make coverage`` lists them.
+     - Three of the 75 bins of the test plan are not hit by the CI runs. A
+       late symbol cannot happen at the top level, because a job is ready by
+       its grid deadline and the IFFT starts the eight jobs of a symbol time
+       long before the start deadline; the unit runs ``tb_cpw:late_s1`` and
+       ``late_s2`` cover the late path. Relock to a pulse in the same phase
+       or one cycle off the old train needs a frame-long wait after the lock,
+       so only the release runs reach it (``make timing20``).
+       ``dv/cover_unmet.txt`` gives the reason for each, and
+       ``make coverage`` lists them.
