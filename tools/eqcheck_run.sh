@@ -21,6 +21,9 @@ if grep -q "^x " "$synth_dir/ref.findings"; then
   golden_x=dont_care
 fi
 
+# Search threads follow the caller's NPROC, since the machine is shared
+threads=${EQ_THREADS:-2}
+
 libs=""
 for lib in "$@"; do
   libs="$libs'$lib', "
@@ -41,6 +44,7 @@ hints: ['in/st']
 ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']
 report_json: 'report.json'
 budget_wall_s: 3600
+threads: $threads
 EOF
 
 cd "$work"

@@ -95,7 +95,7 @@ pnr: $$(addprefix pnr-,$$(FLOW_UNITS))
 # Routed netlist against the RTL (run after pnr-UNIT)
 $(addprefix equiv-,$(FLOW_UNITS)): equiv-%:
 	@test -f $$(FLOW_DIR)/pnr/$$*/results/asap7/$$*/base/6_final.v || { echo "no routed netlist of $$*"; exit 1; }
-	sh tools/eqcheck_run.sh $$* $$(FLOW_DIR)/unit/$$* \
+	EQ_THREADS=$$(NPROC) sh tools/eqcheck_run.sh $$* $$(FLOW_DIR)/unit/$$* \
 	    $$(abspath $$(FLOW_DIR)/pnr/$$*/results/asap7/$$*/base/6_final.v) \
 	    $$(abspath $$(FLOW_DIR)/eq/routed_$$*) $$(FLOW_LIBS)
 
@@ -103,7 +103,7 @@ equiv: $$(addprefix equiv-,$$(FLOW_UNITS))
 
 # Synthesized netlist against the RTL
 $(addprefix equiv-synth-,$(FLOW_UNITS) tba_top): equiv-synth-%: synth-%
-	sh tools/eqcheck_run.sh $$* $$(FLOW_DIR)/unit/$$* $$(FLOW_DIR)/unit/$$*/$$*.v \
+	EQ_THREADS=$$(NPROC) sh tools/eqcheck_run.sh $$* $$(FLOW_DIR)/unit/$$* $$(FLOW_DIR)/unit/$$*/$$*.v \
 	    $$(abspath $$(FLOW_DIR)/eq/synth_$$*) $$(FLOW_LIBS)
 
 equiv-synth: $$(addprefix equiv-synth-,$$(FLOW_UNITS))
