@@ -10,4 +10,5 @@ $TBA_GATE_NETLIST
 +incdir+dv/top
 dv/top/tba_tb_if.sv
 dv/top/tba_env_pkg.sv
+dv/top/tba_bus_coverage.sv
 dv/top/tb_top.sv
