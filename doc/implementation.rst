@@ -2,8 +2,9 @@ Implementation
 --------------
 
 We synthesize the whole design at the slow corner to count its cells,
-estimate its timing and measure its storage. Layout, sign-off timing and
-equivalence run unit by unit, because the design is about 282,000 cells and a
+estimate its timing and measure its storage, and we prove that netlist
+equal to the RTL. Layout, sign-off timing and the equivalence of routed
+netlists run unit by unit, because the design is about 277,000 cells and a
 single layout is limited to 40,000. Every unit is laid out whole, at full
 size, from one set of flow settings (``syn/config.mk``) and one constraint
 file (``syn/tba.sdc``). The tools behind each target are listed in
@@ -31,18 +32,29 @@ on purpose. There are no timing exceptions.
 Whole design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The whole-design figures below were measured on the release RTL, that is
+the merge "Merge the window rule: both windows of a symbol from its own
+table, so a table change at a frame start keeps the overlap weights summing
+to one", which also holds the earlier merge of the relock drain. Later
+commits of the release change documents only.
+
 =====================================  =====================================
 Figure                                 Value
 =====================================  =====================================
-Cells                                  282,010
-Flip-flops                             71,098
-Area (cells and macros)                97,015 um2
-Setup slack, synthesis estimate, WC    +8 ps
+Cells                                  276,938
+Flip-flops                             71,102
+Area (cells and macros)                96,513 um2
+Setup slack, synthesis estimate, WC    +1 ps
 Clock relaxed by synthesis             no
+Run time (2 threads)                   2 min 18 s
 =====================================  =====================================
 
-The latest path of the estimate runs inside the first CFR stage, from
-``can_q2_r`` to ``p_qi3_r``.
+The estimate meets the 2,034 ps clock at 491.52 MHz, with 1 ps to spare.
+The latest path runs inside the second CFR stage, from ``can_q2_r`` to
+``p_qi3_r``. Before the two RTL changes of this release the design was
+282,010 cells with +8 ps, on a path of the same form in the first stage.
+The synthesis of ``tba_top`` behind ``make equiv-synth-tba_top`` and the
+gate-level targets gave the same cells, flip-flops and slack.
 
 Storage is the designed bits of every memory array plus every flip-flop.
 The limit is 1.1 Mbit.
@@ -59,11 +71,13 @@ RAM 83 x 64                       2          10,624
 RAM 126 x 72                      1          9,072
 RAM 128 x 64                      1          8,192
 RAM 62 x 72                       1          4,464
-Flip-flops                                   71,098
-Total                                        1,071,738
+Flip-flops                                   71,102
+Total                                        1,071,742
 ================================  =========  ==========
 
-The total is within the limit by 28,262 bits. Moving the window and pulse
+The total is within the limit by 28,258 bits. The relock drain and the
+window rule of this release added 4 flip-flops to the 1,071,738 bits
+measured before them. Moving the window and pulse
 tables out of the frame bank left the count almost level, 18 bits above the
 1,071,720 before the change: the register file lost its committed copy of
 both tables (4,045 flip-flops fewer), while the CP unit gained a second
@@ -152,9 +166,32 @@ The routed netlists of all twelve units were proved equal to the RTL of
 their unit, with the macros compared at their pins. For ``tba_grid``,
 ``tba_sched``, ``tba_dma`` and ``tba_dac`` the RTL has reads that can pass
 the end of an array or constants with unknown bits, and the check lets such
-an x take any value in the netlist. The synthesized netlist of the whole design (``make equiv-synth-tba_top``)
-was last proved equal to the RTL before the tables left the frame bank
-(260,406 cells and 118 macros) and has not been checked again since.
+an x take any value in the netlist.
+
+The synthesized netlist of the whole design was proved equal to the release
+RTL with ``make equiv-synth-tba_top NPROC=2``.
+
+===================================  ==============================================
+Item                                 Result
+===================================  ==============================================
+Verdict                              equal (exit 0, certificate checked)
+Netlist                              276,938 cells and 118 macros
+Compared                             445 output ports and 8,337 macro pins
+Registers                            matched freely, 71,102 in the netlist
+x of the RTL                         may take any value
+Run time                             14 min 41 s (3 min 18 s synthesis,
+                                     11 min 22 s check on 2 threads)
+Peak memory of the check             10.1 GB
+===================================  ==============================================
+
+The findings of the reference name x at constants with unknown bits, at
+indices that can pass the end of an array, and at the two head outputs of
+the CP unit's symbol queue (``o_head_sym`` and ``o_head_playable``), the
+same four as before this release. The same target also passed on the RTL
+before the two changes of this release (282,010 cells), in 10 min 49 s with
+the check on all 8 threads of the machine. The check now takes as many
+threads as ``NPROC``. All run times in these notes were taken
+on a shared machine under load.
 
 The shared half-band kernel of ``tba_duc`` replaced two copies of the same
 structure. The synthesized netlists of the old and the new ``tba_duc`` are the
@@ -163,28 +200,42 @@ one-to-one renaming of internal names. A direct check of the old netlist
 against the new RTL gave no verdict, because no register kept its name. A probe that swapped one AND gate for an OR in the routed
 ``tba_timer`` was found not equal.
 
-Gate level (``make gatesim``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Gate level (``make gatesim``, ``make gatesim-top``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``dv/gate/tb_gate_reset.sv`` runs the synthesized ``tba_top`` netlist with
-the ASAP7 cell models and our macro models, starting from unknown values.
-Inputs are idle and reset is held for 32 cycles. From the eighth cycle of
-reset and over the 2,000 cycles after it, all 13 control outputs (AXI4-Lite
-and AXI4 valids and readies, ``o_axi_wlast``, ``o_dac_valid``, ``o_irq``)
-are known. The AXI4 valids are also low in reset. The result is pass. At the
-end, 160 bits of ``o_dac_iq`` and ``o_axil_rdata`` are still unknown. The
-test only reports them, because no frame pulse or read has arrived.
+Both targets run the synthesized ``tba_top`` netlist of the release RTL
+with the ASAP7 cell models (zero delay) and our macro models, starting from
+unknown values.
 
-The same netlist also passes the top-level ``smoke`` test of
-``dv/top/tb_top.sv`` with seed 1 (``make gatesim-top``, zero-delay cells).
-Both gate-level tests were run on the netlist of this release.
+``dv/gate/tb_gate_reset.sv`` holds the inputs idle and reset low for 32
+cycles. From the eighth cycle of reset and over the 2,000 cycles after it,
+all 13 control outputs (AXI4-Lite and AXI4 valids and readies,
+``o_axi_wlast``, ``o_dac_valid``, ``o_irq``) must be known, and the AXI4
+valids must be low in reset. At the end, 160 bits of ``o_dac_iq`` and
+``o_axil_rdata`` are still unknown. The test only reports them, because no
+frame pulse or read has arrived.
+
+``make gatesim-top`` runs the top-level ``smoke`` test of
+``dv/top/tb_top.sv`` with seed 1 on the same netlist. Its file list now
+reads the bus covergroups as well, which the testbench instantiates and
+without which it did not compile.
+
+====================  ======  =========================================  ===========
+Target                Result  Figures                                    Run time
+====================  ======  =========================================  ===========
+``make gatesim``      pass    13 control outputs known over 2,024        29 s
+                              cycles, 160 data bits unknown at the end
+``make gatesim-top``  pass    600,656 cycles, all scoreboard and         17 min 19 s
+                              counter checks met, 0 sample errors
+====================  ======  =========================================  ===========
+
+Both were run with ``NPROC=2`` on the netlist of ``synth-tba_top``, which
+``make equiv-synth-tba_top`` had just written.
 
 Not run
 ~~~~~~~
 
 - A layout of the whole design at once. Units only, as above.
-- The equivalence check of the whole synthesized design on the RTL of this
-  release.
 - Any other top-level test on the synthesized netlist.
 - The gate-level test on routed netlists.
 - A DRC or LVS of the GDS beyond the router's own checks.
