@@ -3,6 +3,7 @@
 
 import argparse
 import csv
+import difflib
 import hashlib
 import os
 import pathlib
@@ -87,9 +88,13 @@ def candidates():
     return lines
 
 
-def draw(count, seed, tests_by_unit):
-    """Draw with shuf from a fixed random source, half control and half data lines."""
-    pool = candidates()
+def draw(count, seed, tests_by_unit, kind_only=None, unit_only=None):
+    """Draw with shuf from a fixed random source, half control and half data lines.
+
+    With kind_only every row is drawn from that class of lines, and with
+    unit_only from that unit's lines.
+    """
+    pool = [c for c in candidates() if not unit_only or c[3] == unit_only]
     source = ROOT / "build" / "mutants" / "random_source.bin"
     source.parent.mkdir(parents=True, exist_ok=True)
     block = hashlib.sha256(str(seed).encode()).digest()
@@ -98,7 +103,10 @@ def draw(count, seed, tests_by_unit):
             handle.write(block)
             block = hashlib.sha256(block).digest()
     rows = []
-    for kind, want in (("control", count // 2), ("data", count - count // 2)):
+    shares = (("control", count // 2), ("data", count - count // 2))
+    if kind_only:
+        shares = ((kind_only, count),)
+    for kind, want in shares:
         subset = [c for c in pool if c[4] == kind]
         keys = "\n".join(f"{c[0]}:{c[1]}" for c in subset) + "\n"
         out = subprocess.run(["shuf", f"--random-source={source}", "-n", str(want)],
@@ -118,6 +126,111 @@ def draw(count, seed, tests_by_unit):
 def read_table(path=TABLE):
     with open(path, newline="") as handle:
         return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows, path=TABLE):
+    """Write rows back with the line endings the file already has."""
+    ending = "\r\n" if b"\r\n" in path.read_bytes() else "\n"
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator=ending)
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def text_at(row, lines):
+    number = int(row["line"]) - 1
+    column = int(row["column"])
+    return 0 <= number < len(lines) and \
+        lines[number][column:column + len(row["old"])] == row["old"]
+
+
+def old_file(revision, path):
+    proc = subprocess.run(["git", "show", f"{revision}:{path}"], cwd=ROOT,
+                          capture_output=True, text=True)
+    return proc.stdout.splitlines() if proc.returncode == 0 else None
+
+
+def follow(row, before, after, window):
+    """Where the row's line of an older revision now stands.
+
+    Lines the diff leaves untouched map one to one. A line inside a changed
+    block is found again only if exactly one line within the window holds
+    the same statement and the fault's text at the same place in it.
+    """
+    number = int(row["line"]) - 1
+    column = int(row["column"])
+    statement = before[number]
+    matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+    for tag, low_a, high_a, low_b, _high_b in matcher.get_opcodes():
+        if tag == "equal" and low_a <= number < high_a:
+            return "moved", number - low_a + low_b + 1, column, ""
+    indent = len(statement) - len(statement.lstrip())
+    offset = column - indent
+    start = max(0, number - window)
+    hits = []
+    for index in range(start, min(len(after), number + window + 1)):
+        line = after[index]
+        if line.strip() != statement.strip():
+            continue
+        new_column = len(line) - len(line.lstrip()) + offset
+        if line[new_column:new_column + len(row["old"])] == row["old"]:
+            hits.append((index + 1, new_column))
+    if len(hits) == 1:
+        return "found", hits[0][0], hits[0][1], "statement unchanged inside a changed block"
+    if hits:
+        return "ambiguous", None, None, f"{len(hits)} lines within {window} hold the statement"
+    return "gone", None, None, "no line within the window holds the statement"
+
+
+def check(args):
+    """Report rows whose text is not at their place, and follow moved lines."""
+    path = ROOT / args.table
+    rows = read_table(path)
+    problems = 0
+    changed = False
+    cache = {}
+    for row in rows:
+        target = ROOT / row["file"]
+        if row["file"] not in cache:
+            cache[row["file"]] = target.read_text().splitlines() if target.exists() else None
+        lines = cache[row["file"]]
+        place = f'{row["file"]}:{row["line"]}:{row["column"]}'
+        if not args.since:
+            if lines is not None and text_at(row, lines):
+                print(f'{row["id"]} ok       {place}')
+            else:
+                problems += 1
+                print(f'{row["id"]} MOVED    {place} does not hold {row["old"]!r}')
+            continue
+        before = old_file(args.since, row["file"])
+        if before is None or not text_at(row, before):
+            problems += 1
+            print(f'{row["id"]} STALE    {place} does not hold {row["old"]!r} at {args.since}')
+            continue
+        if lines is None:
+            problems += 1
+            print(f'{row["id"]} GONE     {row["file"]} no longer exists')
+            continue
+        status, number, column, why = follow(row, before, lines, args.window)
+        if status in ("moved", "found"):
+            if (str(number), str(column)) == (row["line"], row["column"]):
+                print(f'{row["id"]} ok       {place}')
+                continue
+            new_place = f'{row["file"]}:{number}:{column}'
+            print(f'{row["id"]} {status.upper():8s} {place} -> {new_place} {why}'.rstrip())
+            if status == "found":
+                problems += 1
+            if args.write:
+                row["line"], row["column"] = str(number), str(column)
+                changed = True
+        else:
+            problems += 1
+            print(f'{row["id"]} {status.upper():8s} {place} {why}')
+    if changed:
+        write_table(rows, path)
+        print(f"{path.relative_to(ROOT)} rewritten")
+    print(f"rows to review by hand: {problems}")
+    return 1 if problems else 0
 
 
 def apply(row, workdir):
@@ -256,8 +369,22 @@ def main():
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--append", action="store_true",
                           help="add rows to the existing table from a new random source")
+    draw_cmd.add_argument("--kind", choices=("control", "data"), default=None,
+                          help="draw only this class of lines, as for the replacement of a "
+                               "row that left")
+    draw_cmd.add_argument("--unit", default=None,
+                          help="draw only lines of this unit (timer, cpw, ...)")
     draw_cmd.add_argument("--test", action="append", default=[],
                           help="unit=dv/unit/x/tb_y.f[:run]")
+    check_cmd = sub.add_parser("check")
+    check_cmd.add_argument("--table", default=str(TABLE.relative_to(ROOT)))
+    check_cmd.add_argument("--since", default=None,
+                           help="revision at which every row held its text; rows follow "
+                                "their lines from there")
+    check_cmd.add_argument("--window", type=int, default=40,
+                           help="lines either side searched for a statement of a changed block")
+    check_cmd.add_argument("--write", action="store_true",
+                           help="write the followed places into the table")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--sim-cmd", required=True)
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
@@ -270,6 +397,9 @@ def main():
                          help="wall-clock limit of one simulation or check, in seconds")
     run_cmd.add_argument("ids", nargs="*")
     args = parser.parse_args()
+
+    if args.command == "check":
+        return check(args)
 
     if args.command == "draw":
         tests = dict(t.split("=", 1) for t in args.test)
@@ -288,7 +418,7 @@ def main():
         taken = {(r["file"], r["line"]) for r in existing}
         last = max(int(r["id"][1:]) for r in existing)
         seed = 7411 + last
-        fresh = [r for r in draw(args.count * 4, seed, tests)
+        fresh = [r for r in draw(args.count * 4, seed, tests, args.kind, args.unit)
                  if (r["file"], str(r["line"])) not in taken][:args.count]
         for offset, row in enumerate(fresh, start=1):
             row["id"] = f"M{last + offset:02d}"
