@@ -22,20 +22,10 @@ def measure(capture):
     first = capture.first_slot
     count = capture.end_slot - first
     for ant in range(tm.N_ANT):
-        ref, live = model.dac_reference(ant, first, capture.end_slot)
-        frames = cm.marker_frames(config, ant, first, count)
-        out, results = cm.cancel(cm.quantize_port(ref), frames, config, switch.UNCERTAINTY)
-        out = np.where(live, out, 0)
-        dut = capture.dut(ant) * tm.FULL_SCALE
-
-        # the last samples lack the peaks that follow the capture
-        checked = np.ones(count, dtype=bool)
-        checked[-tm.PULSE_TAPS:] = False
+        results, dut, out, live, checked, unsettled = switch.compare(model, capture, ant)
         ambiguous = sorted(set(n for r in results for n in r.ambiguous))
-        for n in ambiguous:
-            checked[max(0, n - switch.REACH):n + switch.REACH + 1] = False
-
         deviation = np.abs(dut - out)
+        excused = int((unsettled & live & (deviation > switch.TOLERANCE)).sum())
         over = np.nonzero((deviation > switch.TOLERANCE) & checked)[0]
         worst = int(np.argmax(np.where(checked, deviation, -1)))
         peaks = [len(r.peaks) for r in results]
@@ -47,6 +37,10 @@ def measure(capture):
                             "first at cycle %d (largest %.1f LSB at cycle %d)"
                             % (ant, over.size, switch.TOLERANCE, cycle, deviation[worst],
                                config.base + tm.CYC_PER_DAC * (first + worst)))
+        if excused > switch.MAX_EXCUSED * live.sum():
+            failures.append("antenna %d: %d of %d transmitted samples differ next to "
+                            "ambiguous peaks, above %.0f %%" % (ant, excused, int(live.sum()),
+                                                                 100 * switch.MAX_EXCUSED))
         for stage in range(cm.STAGES):
             if not peaks[stage] and any(not (bank.cfr_bypass >> stage) & 1
                                         for _, bank in config.banks):

@@ -27,6 +27,28 @@ UNCERTAINTY = (sc.SAMPLE_ERROR_BOUND, TOLERANCE)
 MAX_EXCUSED = 0.01
 
 
+def compare(model, capture, ant):
+    """One antenna through the model's stages; the samples it can decide are checked."""
+    config = capture.config
+    first = capture.first_slot
+    count = capture.end_slot - first
+    ref, live = model.dac_reference(ant, first, capture.end_slot)
+    frames = cm.marker_frames(config, ant, first, count)
+    uncertainty = (UNCERTAINTY[0], np.where(cm.bypassed(frames, config, 0),
+                                            UNCERTAINTY[0], UNCERTAINTY[1]))
+    out, results = cm.cancel(cm.quantize_port(ref), frames, config, uncertainty)
+    out = np.where(live, out, 0)
+    dut = capture.dut(ant) * tm.FULL_SCALE
+    # the last samples lack the peaks that follow the capture
+    checked = np.ones(count, dtype=bool)
+    checked[-tm.PULSE_TAPS:] = False
+    unsettled = np.zeros(count, dtype=bool)
+    for r in results:
+        unsettled |= r.unsettled(count)
+    checked &= ~unsettled
+    return results, dut, out, live, checked, unsettled
+
+
 def measure(capture):
     config = capture.config
     if len(config.banks) < 2:
@@ -45,20 +67,7 @@ def measure(capture):
     first = capture.first_slot
     count = capture.end_slot - first
     for ant in range(tm.N_ANT):
-        ref, live = model.dac_reference(ant, first, capture.end_slot)
-        frames = cm.marker_frames(config, ant, first, count)
-        uncertainty = (UNCERTAINTY[0], np.where(cm.bypassed(frames, config, 0),
-                                                UNCERTAINTY[0], UNCERTAINTY[1]))
-        out, results = cm.cancel(cm.quantize_port(ref), frames, config, uncertainty)
-        out = np.where(live, out, 0)
-        dut = capture.dut(ant) * tm.FULL_SCALE
-        # the last samples lack the peaks that follow the capture
-        checked = np.ones(count, dtype=bool)
-        checked[-tm.PULSE_TAPS:] = False
-        unsettled = np.zeros(count, dtype=bool)
-        for r in results:
-            unsettled |= r.unsettled(count)
-        checked &= ~unsettled
+        results, dut, out, live, checked, unsettled = compare(model, capture, ant)
         ambiguous = sorted(set(n for r in results for n in r.ambiguous))
         deviation = np.abs(dut - out)
         excused = int((unsettled & live & (deviation > TOLERANCE)).sum())
