@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import pathlib
 import re
@@ -10,6 +11,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -45,7 +47,7 @@ def discover(filters, list_name="tests"):
         else:
             entries.append((top, 1, [], None, None))
         for name, seed, plusargs, post, stream in entries:
-            if filters and not any(f in name or f in top for f in filters):
+            if filters and not any(f in name or f in top or f == f"{top}:{name}" for f in filters):
                 continue
             runs.append({"flist": flist, "top": top, "name": f"{top}:{name}", "seed": seed,
                          "plusargs": plusargs, "post": post, "stream": stream})
@@ -67,14 +69,14 @@ def read_known(path):
     return known
 
 
-def run_cmd(cmd, log, timeout, cwd):
+def run_cmd(cmd, log, timeout, cwd, env=None):
     start = time.time()
     with open(log, "a") as out:
         out.write("$ " + " ".join(cmd) + "\n")
         out.flush()
         try:
             proc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
-                                  timeout=timeout)
+                                  timeout=timeout, env=env)
             code = proc.returncode
         except subprocess.TimeoutExpired:
             out.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
@@ -92,30 +94,69 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "rtl/lint/coverage.vlt",
                   "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"]
 
 
+# Every model links the simulator's runtime library, compiled with the same
+# flags each time, so its objects are compiled once and copied into the other
+# builds. The build's OBJCACHE hook calls this script back for every compile,
+# with RUNTIME_CACHE naming the folder of the kept objects. An object is kept
+# under its compile command and the dates of its source and compiler.
+RUNTIME_CACHE = "TBA_RUNTIME_CACHE"
+
+
+def compile_cached(cmd):
+    """Compile one object, from the cache if it is a runtime library object."""
+    cache = pathlib.Path(os.environ[RUNTIME_CACHE])
+    source = cmd[-1]
+    if "-o" not in cmd or "-c" not in cmd or not os.path.isabs(source) or not source.endswith(".cpp"):
+        return subprocess.run(cmd, check=False).returncode
+    target = pathlib.Path(cmd[cmd.index("-o") + 1])
+    compiler = shutil.which(cmd[0]) or cmd[0]
+    words = [w if w != str(target) else target.name for w in cmd]
+    for path in (source, os.path.realpath(compiler)):
+        info = os.stat(path)
+        words += [path, str(info.st_mtime_ns), str(info.st_size)]
+    key = hashlib.sha256("\0".join(words).encode()).hexdigest()[:24]
+    kept = cache / f"{target.stem}_{key}.o"
+    if kept.exists():
+        shutil.copyfile(kept, target)
+        return 0
+    code = subprocess.run(cmd, check=False).returncode
+    if code == 0:
+        cache.mkdir(parents=True, exist_ok=True)
+        partial = kept.with_suffix(f".{os.getpid()}.tmp")
+        shutil.copyfile(target, partial)
+        os.replace(partial, kept)
+    return code
+
+
 def verilator_build(flist, top, outdir, extra, log, timeout, build_jobs):
     """Compile one testbench once; returns the path of the binary or None."""
     mdir = outdir / "obj" / top
     mdir.mkdir(parents=True, exist_ok=True)
     binary = mdir / "sim"
     stamp = mdir / "built.stamp"
-    # Nested file lists make the exact inputs hard to follow, so any newer
-    # source in the tree forces a rebuild
-    sources = [p for folder in ("rtl", "dv") for p in (ROOT / folder).rglob("*")
-               if p.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h", ".vlt")]
-    newest = max((p.stat().st_mtime for p in sources), default=0)
-    if binary.exists() and stamp.exists() and stamp.stat().st_mtime >= newest:
-        return binary
     cmd = (["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
             "-Wno-style", "--x-assign", "unique", "--x-initial", "unique", "-O1",
             "--build-jobs", str(build_jobs),
             "--top-module", top, "-Mdir", str(mdir), "-o", "sim", "-f", str(flist)]
-           + extra)
-    code, seconds = run_cmd(cmd, log, timeout, ROOT)
+           + extra + ["-MAKEFLAGS", f"OBJCACHE={pathlib.Path(__file__).resolve()}"])
+    # Nested file lists make the exact inputs hard to follow, so any newer
+    # source in the tree forces a rebuild, and so do other build options
+    sources = [p for folder in ("rtl", "dv") for p in (ROOT / folder).rglob("*")
+               if p.suffix in (".sv", ".svh", ".v", ".f", ".c", ".h", ".vlt")]
+    newest = max((p.stat().st_mtime for p in sources), default=0)
+    at = cmd.index("--build-jobs")
+    options = " ".join(cmd[:at] + cmd[at + 2:])
+    if (binary.exists() and stamp.exists() and stamp.stat().st_mtime >= newest
+            and stamp.read_text() == options):
+        return binary
+    stamp.unlink(missing_ok=True)
+    env = dict(os.environ, **{RUNTIME_CACHE: str(outdir / "obj" / "runtime")})
+    code, seconds = run_cmd(cmd, log, timeout, ROOT, env)
     with open(log, "a") as out:
         out.write(f"RUNNER: build of {top} took {seconds:.0f} s\n")
     if code != 0:
         return None
-    stamp.touch()
+    stamp.write_text(options)
     return binary
 
 
@@ -207,7 +248,101 @@ def execute_checked(run, args, rundir, log, plusargs, builds, coverage):
     return "PASS", "", seconds
 
 
+class Slots:
+    """Runs tasks on a fixed number of job slots, the next one always taken
+    from the front of a list kept in priority order. A task may hold several
+    slots, and one that needs more than are free waits at the front, so a wide
+    build is never overtaken by the narrow tasks behind it."""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.free = slots
+        self.queue = []
+        self.running = 0
+        self.errors = []
+        self.cond = threading.Condition()
+
+    def add(self, key, width, work):
+        with self.cond:
+            self.queue.append((key, min(width, self.slots), work))
+            self.queue.sort(key=lambda task: task[0])
+            self.cond.notify_all()
+
+    def _task(self, width, work):
+        try:
+            work()
+        except BaseException as error:  # reported once every task has ended
+            with self.cond:
+                self.errors.append(error)
+        finally:
+            with self.cond:
+                self.free += width
+                self.running -= 1
+                self.cond.notify_all()
+
+    def wait(self):
+        with self.cond:
+            while self.queue or self.running:
+                while self.queue and self.queue[0][1] <= self.free:
+                    _, width, work = self.queue.pop(0)
+                    self.free -= width
+                    self.running += 1
+                    threading.Thread(target=self._task, args=(width, work), daemon=True).start()
+                self.cond.wait()
+        if self.errors:
+            raise self.errors[0]
+
+
+def run_verilator(runs, args, outdir, record):
+    """Builds each testbench and starts its runs as soon as its own build is done.
+
+    The top-level testbench is built first on all the job slots, because its
+    frame-long runs are the longest and cannot start before it. Its runs then
+    go first, in the order of its run list, and the unit testbenches, each
+    built on one slot, fill the slots that remain. Every top's runs keep the
+    order of their list."""
+    extra = shlex.split(args.verilator_flags)
+    if args.coverage:
+        extra += COVERAGE_FLAGS
+    tops = {}
+    for run in runs:
+        tops.setdefault(run["top"], {"flist": run["flist"], "runs": []})["runs"].append(run)
+    order = sorted(tops, key=lambda top: (tops[top]["flist"].parent.name != "top", top))
+    first = order[0]
+    slots = Slots(args.jobs)
+
+    def run_one(run, builds):
+        try:
+            record(*execute(run, args, outdir, builds))
+        except Exception as error:
+            record(run["name"], "FAIL", f"runner error: {error}", 0.0)
+
+    def build(top, build_jobs, position):
+        blog = outdir / f"build_{top}.log"
+        blog.write_text("")
+        try:
+            binary = verilator_build(tops[top]["flist"], top, outdir, extra, blog,
+                                     max(args.timeout, 2400), build_jobs)
+        except Exception as error:
+            with open(blog, "a") as out:
+                out.write(f"RUNNER: build of {top} stopped: {error}\n")
+            binary = None
+        builds = {top: binary}
+        for index, run in enumerate(tops[top]["runs"]):
+            slots.add((1 if top == first else 3, position, index), 1,
+                      lambda run=run: run_one(run, builds))
+
+    first_jobs = args.build_jobs or args.jobs
+    slots.add((0, 0, 0), first_jobs, lambda: build(first, first_jobs, 0))
+    for position, top in enumerate(order[1:], start=1):
+        slots.add((2, position, 0), 1,
+                  lambda top=top, position=position: build(top, args.build_jobs or 1, position))
+    slots.wait()
+
+
 def main():
+    if os.environ.get(RUNTIME_CACHE) and len(sys.argv) > 1 and not sys.argv[1].startswith("-"):
+        return compile_cached(sys.argv[1:])
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", default="template", choices=["template", "verilator"])
     parser.add_argument("--sim-cmd", default=os.environ.get("SIM_CMD", ""))
@@ -223,8 +358,8 @@ def main():
                         help="build with line, branch and user coverage and keep one data file "
                              "per passing run")
     parser.add_argument("--build-jobs", type=int, default=0,
-                        help="compile jobs of one model (default: the cores shared among the "
-                             "builds that run at once)")
+                        help="compile jobs of one model (default: all the jobs for the first "
+                             "testbench built, the top level, and one for each other)")
     parser.add_argument("filters", nargs="*")
     args = parser.parse_args()
 
@@ -238,36 +373,35 @@ def main():
         return 1
     known = read_known(ROOT / args.known)
 
-    builds = {}
-    if args.sim == "verilator":
-        tops = sorted({(r["top"], r["flist"]) for r in runs})
-        extra = shlex.split(args.verilator_flags)
-        build_jobs = args.build_jobs or max(1, (os.cpu_count() or 2) // min(args.jobs, len(tops)))
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            futures = {}
-            for top, flist in tops:
-                blog = outdir / f"build_{top}.log"
-                blog.write_text("")
-                flags = list(extra)
-                if args.coverage:
-                    flags += COVERAGE_FLAGS
-                futures[pool.submit(verilator_build, flist, top, outdir, flags, blog,
-                                    max(args.timeout, 2400), build_jobs)] = top
-            for future in concurrent.futures.as_completed(futures):
-                builds[futures[future]] = future.result()
-
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(execute, run, args, outdir, builds) for run in runs]
-        for future in concurrent.futures.as_completed(futures):
-            name, status, why, seconds = future.result()
-            if status == "FAIL" and name in known:
-                status = "XFAIL"
-                why = f"known issue: {known[name]}"
-            elif status == "PASS" and name in known:
-                status = "XPASS"
-            results.append((name, status, why, seconds))
-            print(f"{status:5s} {args.label:9s} {name:40s} {seconds:7.1f} s  {why}", flush=True)
+    lock = threading.Lock()
+
+    def record(name, status, why, seconds):
+        with lock:
+            record_locked(name, status, why, seconds)
+
+    def record_locked(name, status, why, seconds):
+        if status == "FAIL" and name in known:
+            status = "XFAIL"
+            why = f"known issue: {known[name]}"
+        elif status == "PASS" and name in known:
+            status = "XPASS"
+        results.append((name, status, why, seconds))
+        print(f"{status:5s} {args.label:9s} {name:40s} {seconds:7.1f} s  {why}", flush=True)
+
+    if args.sim == "verilator":
+        run_verilator(runs, args, outdir, record)
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            futures = [pool.submit(execute, run, args, outdir, {}) for run in runs]
+            for future in concurrent.futures.as_completed(futures):
+                record(*future.result())
+
+    # a run that left no result is a failure, never a silent skip
+    done = {r[0] for r in results}
+    for run in runs:
+        if run["name"] not in done:
+            record(run["name"], "FAIL", "no result from the runner", 0.0)
 
     passed = sum(1 for r in results if r[1] in ("PASS", "XPASS"))
     failed = sum(1 for r in results if r[1] == "FAIL")
