@@ -3,6 +3,8 @@
 branch coverage of the RTL and the test plan's functional bins."""
 
 import argparse
+import concurrent.futures
+import os
 import pathlib
 import re
 import subprocess
@@ -133,8 +135,10 @@ def report(args, root):
     # testbench hold the same points, so a file cut short shows as a smaller
     # total than its siblings.
     shapes = {}
-    for path in files:
-        totals = summary(tool(["--report", "summary", str(path)]), path)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 2) as pool:
+        texts = list(pool.map(lambda path: tool(["--report", "summary", str(path)]), files))
+    for path, text in zip(files, texts):
+        totals = summary(text, path)
         shape = tuple(sorted((kind, total) for kind, (_, total) in totals.items()))
         shapes.setdefault(path.parent.parent.name, {}).setdefault(shape, []).append(path)
     for top, variants in shapes.items():
