@@ -16,9 +16,11 @@ VLT_WAIVERS := rtl/lint/verilator.vlt
 
 all: lint elab test
 
-# Everything CI runs. The two simulators, the proofs and the mutants run side
-# by side, and coverage reads the second simulator's data once it is done.
-ci: lint elab
+# Everything CI runs. The lints and the design lint run side by side, then the
+# two simulators, the proofs and the mutants, and coverage reads the second
+# simulator's data once it is done.
+ci:
+	$(MAKE) --no-print-directory -j3 lint-verilator lint-slang elab
 	$(MAKE) --no-print-directory -j5 test-model test-sim test-verilator formal mutants
 	$(MAKE) --no-print-directory coverage
 
