@@ -89,9 +89,12 @@ def run_cmd(cmd, log, timeout, cwd, env=None):
 # compile of the top-level model parallel. The test programs run from an
 # initial block, whose code the model builds with OPT_SLOW, so that level is
 # raised too: at -O0 the frame-long top-level runs took about a third longer.
+# The runtime library checks assertion controls and wakes the testbench
+# processes in every cycle, so it is built at -O2, which took 2 to 6 % off
+# paired top-level runs. It is compiled once for all the builds.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "rtl/lint/coverage.vlt",
                   "--output-split", "4000", "--output-split-cfuncs", "2000",
-                  "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1"]
+                  "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"]
 
 
 # Every model links the simulator's runtime library, compiled with the same
