@@ -146,26 +146,26 @@ module tba_sched_pages #(
     (32'(rd_ptr_r) < N_PAGES) && (32'(wr_ptr_r) < N_PAGES))
   else $error("tba_sched_pages: free list pointer beyond %0d pages", N_PAGES);
 
-  // Copies of a page in the list, the staging set and the owned set
-  function automatic int unsigned copies(int unsigned page);
-    int unsigned n;
-    n = 32'(owned_r[page]);
+  // Each page exactly once in the owned set, the staging set and the list.
+  // A set of pages seen once and one of pages seen twice keep the check
+  // linear in the pool size, which matters because it runs every cycle.
+  function automatic logic all_pages_once();
+    logic [N_PAGES-1:0] once;
+    logic [N_PAGES-1:0] twice;
+    logic [N_PAGES-1:0] hit;
+    once  = owned_r;
+    twice = '0;
     for (int slot = 0; slot < PER_JOB; slot++) begin
-      if (stage_valid_r[slot] && 32'(stage_r[slot]) == page) n++;
+      hit   = stage_valid_r[slot] ? N_PAGES'(1) << stage_r[slot] : '0;
+      twice = twice | (once & hit);
+      once  = once | hit;
     end
     for (int idx = 0; idx < N_PAGES; idx++) begin
-      if (32'(idx) < 32'(list_cnt_r)) begin
-        if (32'(list_r[(32'(rd_ptr_r)+idx)%N_PAGES]) == page) n++;
-      end
+      hit   = (32'(idx) < 32'(list_cnt_r)) ? N_PAGES'(1) << list_r[(32'(rd_ptr_r)+idx)%N_PAGES] : '0;
+      twice = twice | (once & hit);
+      once  = once | hit;
     end
-    return n;
-  endfunction
-
-  function automatic logic all_pages_once();
-    for (int page = 0; page < N_PAGES; page++) begin
-      if (copies(page) != 1) return 1'b0;
-    end
-    return 1'b1;
+    return (&once) && !(|twice);
   endfunction
 
   function automatic logic take_fresh();
