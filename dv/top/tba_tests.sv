@@ -210,6 +210,11 @@ class tba_tests;
         t.crand();
         return;
       end
+      "stress": begin
+        tba_stress_tests t = new(env);
+        t.run();
+        return;
+      end
       default: begin
         env.error({"unknown test ", name});
         env.summary(name);
