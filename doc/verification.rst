@@ -399,6 +399,15 @@ Test                Stimulus                                   Capture check
                     (ADVANCE at ADVANCE_MAX, new window and
                     pulse tables at the first commit, 16
                     cycles after the lock) vary it
+``stress_s1`` to    three to five locks in one run, each       accuracy (s1, s3)
+``stress_s4``       relocked at a random point (first 200      or CFR model,
+                    cycles, before the first frame start,      sample by sample
+                    inside a symbol or anywhere in subframe    (s2, s4), of the
+                    0), pulses inside the drain and at the     last lock
+                    earliest lock, ring aborts, table writes
+                    held by the table load with doorbells
+                    behind them, CFR on and off, random banks
+                    and DDR knobs
 ``crand_s1`` to     constrained-random banks for two frames    accuracy
 ``crand_s8``        (RB counts, carriers up to the band
                     edges and at the closest spacing, CP per
@@ -440,6 +449,16 @@ hundred cycles, so the timer alone must hold the flush for FLUSH_DRAIN
   check with CFR bypassed,
 - every error counter (0 to 6) reads zero at the end, and no assertion
   fails, those of ``tba_cfr`` included.
+
+The stress runs repeat a relock three to five times in well under a million
+cycles, at points drawn from the seed, and check every lock on its own:
+the scoreboard up to the relock, ``STATUS`` through the drain, the lock
+cycle read back from ``TIME``, the event counters against the model once
+the flush has drained, and the port between the locks. The last lock runs
+to its end and gets the capture check. The two simulators draw different
+plans from the same seed. ``stress_s1`` fails in both and ``stress_s4`` in
+the simulator, because a relock that follows a ring abort can leave the
+flush busy for good (see Known issues).
 
 The accuracy target names 16QAM and 64QAM grids as well as QPSK. Software
 draws the modulation order of every descriptor at random, so each capture

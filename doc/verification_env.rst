@@ -46,6 +46,8 @@ Class                Role
 ``tba_table_tests``  the table switch tests and the stream check run
 ``tba_tests_rand``   the constrained-random test programs
 ``tba_limit_tests``  the quick relock and full-scale window table tests
+``tba_stress_plan``  relocks, pulses, aborts and table writes of the stress
+                     test, which ``tba_stress_tests`` runs
 ===================  ===========================================================
 
 DDR model
@@ -414,7 +416,65 @@ Test                Stimulus
                     (``+bypass``: CFR bypassed, accuracy check;
                     ``+advance_max``: ADVANCE_MAX, first commit 16 cycles
                     after the lock)
+``stress``          three to five locks with random banks, relocks, pulses,
+                    ring aborts and table writes, below (runs ``stress_s1``
+                    to ``stress_s4``, ``+cfr``: CFR on in the last lock,
+                    checked with ``check_cfr_exact.py``)
 ==================  =========================================================
+
+Relock stress
+~~~~~~~~~~~~~
+
+``tba_stress_plan`` draws a run of three to five locks from the seed, within
+a budget of about 800,000 cycles. Every lock but the last ends in a relock
+at one of these points:
+
+- in the first 200 cycles after the lock, that is during the table load of
+  its first commit (16 cycles after the lock with ADVANCE at ADVANCE_MAX),
+- from there up to the first frame start at the port,
+- anywhere in one of symbols 0 to 3 of subframe 0 (output time),
+- anywhere in subframe 0, in at most one lock of the run.
+
+The next pulse comes in the first cycle the drain allows (relock + FLUSH_DRAIN
++ 2, after pulses in the two cycles before it), two cycles after ``STATUS``
+shows the flush over, or 2 to 20,000 cycles after that. Up to two more
+pulses fall inside the drain. Where the flush is still busy at
+relock + FLUSH_DRAIN + 3, the earliest pulses were ignored and software
+polls as well. Each lock takes a new ``tba_rand_cfg`` bank, written into
+the shadow after the table load of the lock before (the bank is kept when
+the relock comes too soon for that), with CFR on or bypassed. With CFR on,
+every antenna takes each carrier at antenna 0's gain, so the thresholds
+(6.5 and 6 dB above the RMS) mean the same on all of them. The last bank
+sends the whole of subframe 0. The DDR knobs are those of ``crand``.
+
+In every lock, the first two descriptors of each carrier are placed without
+a doorbell. Two to four table writes follow in the first 180 cycles after
+the lock, each rewriting one window or pulse tap with its own value and
+each followed by a doorbell. A ring abort comes before the relock in half
+the locks, and that ring is enabled again with the other one after the
+relock. In the last lock of runs without ``+cfr``, a ring can be aborted
+and restarted after LOOKAHEAD, under the assumptions of the ``ring_abort``
+test.
+
+The test checks:
+
+- ``STATUS`` shows the flush busy and the block unlocked in every read up
+  to relock + FLUSH_DRAIN + 1, a flush that is still busy 30,000 cycles
+  after the relock fails the run, and ``TIME`` read after each lock gives
+  the lock cycle,
+- the scoreboard from each lock up to relock + L_OUT (where the first frame
+  has started) and the port words of each lock: on the 4-cycle grid of its
+  first frame start, without a gap, none in the lock cycle, and exact zero
+  where no gate is open,
+- no ``o_dac_valid`` from relock + L_OUT + 3 up to the next lock,
+- the descriptor status words of each lock and the counters 0 to 6 after
+  each flush against the model, aborted symbols being zero without an event,
+- the whole last lock as ``finish`` does, with its capture checked by
+  ``check_accuracy.py`` or ``check_cfr_exact.py``,
+- BVALID of every write in the cycle after its last handshake, and for a
+  table write held by a table load in the cycle after the load ends,
+- at the end both rings running, the last symbol of each carrier served and
+  the port still sending. The cycle watchdog catches a hang anywhere else.
 
 The meter checks compute every expected value from the samples the monitor
 saw. A register read takes its value in the cycle after its AR handshake, and
@@ -551,3 +611,5 @@ minutes with its stream check.
 ``win_table_full`` needs the same frame boundary and runs 5,183,731 cycles.
 The quick relock runs take 455,291 (``+advance_max``) and 555,290 cycles,
 about a minute each in the simulator.
+The stress runs take 257,671 to 713,833 cycles, 21 to 41 s in the simulator
+and 44 to 64 s in Verilator.
