@@ -611,5 +611,5 @@ minutes with its stream check.
 ``win_table_full`` needs the same frame boundary and runs 5,183,731 cycles.
 The quick relock runs take 455,291 (``+advance_max``) and 555,290 cycles,
 about a minute each in the simulator.
-The stress runs take 257,671 to 713,833 cycles, 21 to 41 s in the simulator
-and 44 to 64 s in Verilator.
+The passing stress runs take 366,451 to 713,833 cycles, 20 to 40 s in the
+simulator and 45 to 65 s in Verilator.
