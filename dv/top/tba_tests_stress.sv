@@ -123,7 +123,6 @@ class tba_stress_tests;
   int              epoch;
   longint          lock_p[$];
   longint          relock_r[$];
-  longint          relock_end[$];  // flush seen over
   int              expected[13];  // event counts of the closed epochs
   int              n_held;
   int              n_behind_held;
@@ -253,7 +252,6 @@ class tba_stress_tests;
     gen++;
     lock_p.push_back(p);
     relock_r.push_back(-1);
-    relock_end.push_back(-1);
     base = p + tba_pkg::FRAME_CYC - bank.advance;
     if (e == plan.n_locks - 1) len = final_length(p, base);
     else len = relock_target(e, p, base) - p + 60000;
@@ -540,7 +538,6 @@ class tba_stress_tests;
       if (p < env.ctl.cycle + 2) p = env.ctl.cycle + 2;
       env.pulse.shift_next(p);
     end
-    relock_end[e] = seen;
     $display("[stress] epoch %0d: flush over by cycle %0d (relock + %0d), lock %s in cycle %0d (relock + %0d)", e,
              seen, seen - r, tba_stress_plan::mode_name(mode), p, p - r);
     snapshot = expected;
