@@ -32,8 +32,17 @@ reason.
    * - Scheduler proofs with a cut-down environment
      - The progress proof leaves the hand-off, the page allocator and, except
        in its ``order`` task, the deadline-order choice free, and proves the
-       order only with an 8-bit time. Hand-off order per stream and one grid
-       per stream are checked by simulation assertions only.
+       order only with an 8-bit time. The hand-off proof covers hand-off order
+       per stream, one grid per stream and job accounting, but leaves the
+       deadline-order choice, the page allocator and the deadline flags free
+       and assumes the behaviour of tba_dma, tba_grid, tba_fft and the timer
+       at the scheduler's ports (a grid only into a free slot, a start taken
+       at once, one done per start, records in time order). No proof of
+       those units discharges these assumptions. Not proved: that every job
+       is handed over by T - CPW_READAHEAD (only that the oldest finished job
+       of a stream is picked at once when the hand-off is idle), and the
+       page return after a flush. Of the hand-off properties only one grid
+       per stream has a concurrent assertion in simulation.
    * - Cover bins not reached
      - Four of the 75 bins of the test plan are not hit by the CI runs: a late
        symbol at the top level and read-data back-pressure, which no run

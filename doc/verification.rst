@@ -461,9 +461,98 @@ Formal and mutants
 SymbiYosys proves that the page allocator (at eight pages) never gives a
 page twice, frees none twice and loses none, and that in the scheduler with
 its full 32-job table no job waits past its start deadline and every start
-is taken by T - START_LEAD. Each property also runs as
-concurrent SVA in simulation. Thirty one-line mutants, half in control logic,
-are kept in one table with the test that kills each.
+is taken by T - START_LEAD. Each of these properties also runs as
+concurrent SVA in simulation.
+
+A third proof, ``handoff``, covers the scheduler's hand-off to tba_cpw. It
+builds tba_sched with its full job table, the real hand-off and page table,
+and cuts out the deadline-order choice, the page allocator and the grid and
+start deadline flags. Their outputs are free, so the proof holds for any
+head, staging set or deadline miss they produce. The job table has no
+smaller configuration, because its size comes from the package. We prove by
+k-induction at depth 3, an unbounded proof:
+
+- per stream, jobs are handed off in the order they were created, each
+  hand-off carries its symbol's fields, and the handed symbol starts before
+  every other job of its stream still in the table
+- at most one job per stream waits with a complete grid (``a_slot_owner``),
+  and a zero notice never names a job whose start was taken
+- a created job leaves the table only by its hand-off or a flush, and is
+  handed off at most once, a finished job with the pages of its start and a
+  zero job with no pages
+- when the hand-off is idle and the oldest job of a stream is done, or zero
+  with its notice sent, it is picked in the same cycle
+
+The environment is constrained as follows, and every other input is free:
+
+- tba_grid takes a start in the cycle it is offered, except while a flush is
+  acted on, and tba_fft reports one done per start taken
+- tba_dma reports a complete grid only for a job that waits or still owes
+  its zero notice, and only while the stream's slot is free or already that
+  job's, and it reports a read error only for a grid it has not delivered
+- the slot counts as free again once the job's start is taken, its zero
+  notice goes out, its descriptor fails, its carrier aborts, a flush comes
+  or the job leaves the table, which is earlier than tba_dma frees it and
+  so allows more behaviour
+- the record in the intake register starts after every symbol of its
+  carrier still in the table, which holds because the timer issues the
+  records of a carrier in time order
+
+The induction needs lemmas on the internal state, asserted in
+``formal/tba_sched_handoff_fv.sv``: the jobs of a stream still to be handed
+off occupy consecutive table positions from the hand-off pointer, with
+consecutive tickets, only flushed jobs remain while a flush drains, the
+start, fetch and play registers name jobs in the matching state, the symbol
+times of a carrier rise in table order, and the page table holds the pages
+of a watched job from its start on. The three deadline properties of the
+progress proof do not hold with free deadline flags and are removed from
+this proof.
+
+To check that the proof can fail we ran it on copies of the RTL with one
+line changed. With each change below the induction fails, and a bounded run
+of the properties alone, with the lemmas removed, fails as listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - property that fails first, step
+   * - hand-off fetches the position after its pointer
+     - ``p_hand_once`` and ``p_hand_kind``, 7, and with those two and
+       ``p_no_loss`` removed, ``p_hand_order``, 7
+   * - play left valid after it was taken
+     - ``p_hand_once``, ``p_hand_order`` and ``p_hand_kind``, 8
+   * - creation pointer steps by two
+     - ``p_no_stall``, 8
+   * - hand-off pointers not cleared by a flush
+     - ``p_no_stall``, 12
+   * - job left waiting after its abort notice
+     - ``p_grid_holder``, 7, and with it removed, ``p_one_grid``, 8
+   * - zero job freed by its notice
+     - ``p_no_loss``, 6
+
+A finished job that is dropped when a grid is reported for it is not caught,
+because the environment never reports a grid for a finished job. Of the new
+properties only the one-grid rule (``a_slot_owner``) runs as concurrent SVA
+in simulation so far.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - wall time
+   * - ``handoff`` task ``prove``
+     - PASS, k-induction at depth 3
+     - 90 s
+   * - ``handoff`` task ``cover``, depth 14
+     - PASS, 5 of 5 reached: a zero hand-off (step 7), a job flushed while
+       running and the next grid of a stream while its job runs (step 8), a
+       second hand-off of one stream (step 10), a finished hand-off (step 12)
+     - 137 s, run side by side with ``prove``
+
+Thirty one-line mutants, half in control logic, are kept in one table with
+the test that kills each.
 
 Cover points
 ------------
