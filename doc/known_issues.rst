@@ -51,8 +51,12 @@ reason.
        those units discharges these assumptions. Not proved: that every job
        is handed over by T - CPW_READAHEAD (only that the oldest finished job
        of a stream is picked at once when the hand-off is idle), and the
-       page return after a flush. Of the hand-off properties only one grid
-       per stream has a concurrent assertion in simulation.
+       page return after a flush. Every hand-off property also runs as a
+       concurrent assertion in simulation, in the unit and top-level runs,
+       through the checker bound to tba_sched. There it holds only on the
+       stimulus of those runs, and of the proof's assumptions only the grid
+       report into a free slot, the start taken at once and a done only for
+       a running job are checked.
    * - Cover bins not reached
      - Three of the 75 bins of the test plan are not hit by the CI runs. A
        late symbol cannot happen at the top level, because a job is ready by

@@ -576,9 +576,7 @@ of the properties alone, with the lemmas removed, fails as listed.
      - ``p_no_loss``, 6
 
 A finished job that is dropped when a grid is reported for it is not caught,
-because the environment never reports a grid for a finished job. Of the new
-properties only the one-grid rule (``a_slot_owner``) runs as concurrent SVA
-in simulation so far.
+because the environment never reports a grid for a finished job.
 
 .. list-table::
    :header-rows: 1
@@ -594,6 +592,108 @@ in simulation so far.
        running and the next grid of a stream while its job runs (step 8), a
        second hand-off of one stream (step 10), a finished hand-off (step 12)
      - 137 s, run side by side with ``prove``
+
+Every property of the hand-off proof also runs as concurrent SVA in
+simulation. The checker ``tba_sched_handoff_sva`` (in ``dv/unit/sched``) is
+bound to the module ``tba_sched``, so the unit testbench and the top-level
+testbench both carry it. It keeps the harness's bookkeeping as its own state,
+reset with the scheduler: a pending and a started bit and a ticket per job,
+the creation count per carrier and the hand-off count per stream, the slot
+model of the grid reports, and the pages given at each job's start. The
+harness watches one freely chosen job for its pages, whereas the checker
+keeps the pages of all 32. Its assertions are disabled in reset and take the harness's
+names with ``a_`` for ``p_``. The induction lemmas (``h_*``) are not carried
+over.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - simulation
+     - checked
+   * - ``p_hand_once``
+     - ``a_hand_once``
+     - a handed-off job was created and not yet handed off or flushed
+   * - ``p_hand_order``
+     - ``a_hand_order``
+     - a stream's hand-offs follow the creation order of its jobs
+   * - ``p_hand_time``
+     - ``a_hand_time``
+     - every other job of the stream still in the table starts later
+   * - ``p_hand_fields``
+     - ``a_hand_fields``
+     - start time, CP, gate, last-symbol flag and W match the symbol table
+   * - ``p_hand_kind``
+     - ``a_hand_kind``
+     - a finished job goes with the pages of its start, a zero job that was
+       never started goes with no pages after its notice
+   * - ``p_no_loss``
+     - ``a_no_loss``
+     - the jobs in wait, run, done or zero are exactly the pending jobs
+   * - ``p_no_stall``
+     - ``a_no_stall``
+     - the oldest done or zero job of a stream is picked when the hand-off
+       is idle
+   * - ``p_one_grid``
+     - ``a_slot_owner`` (in the RTL)
+     - at most one waiting job per stream holds a complete grid
+   * - ``p_grid_holder``
+     - ``a_grid_holder``
+     - a waiting job with a complete grid holds its stream's slot
+   * - ``p_zero_unstarted``
+     - ``a_zero_unstarted``
+     - no zero notice names a job whose start was taken
+   * - ``p_start_pages``
+     - ``a_start_pages``
+     - a start carries the pages staged when it was issued
+
+In simulation the slot model and ``a_grid_holder`` see the real tba_dma at
+the top level, so that assertion also checks the proof's assumption on grid
+reports there. The other assumptions are not checked by this checker.
+``a_start_taken_at_once`` and ``a_job_done_known`` in the RTL check that a
+start is taken at once and that a done names a running job.
+
+The checker passes the 15 runs of ``tb_sched`` in both simulators and the
+top-level runs ``smoke``, ``relock``, ``bus_err`` and ``full_load_short``
+in the simulator. The top-level runs in Verilator build it from the same
+file list but were not run with it yet. To check that it can fail we ran it on copies of the RTL
+with three of the one-line changes above. Every run fails, with the
+assertions below firing first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - run
+     - assertions that fire first
+   * - hand-off fetches the position after its pointer
+     - ``tb_sched:aligned_grid_at_deadline``
+     - ``a_hand_order``, ``a_hand_time`` and ``a_hand_kind`` at the first
+       wrong hand-off, in the same cycle as the testbench's own order check,
+       then ``a_no_loss``
+   * - hand-off fetches the position after its pointer
+     - ``tb_top:smoke``
+     - ``a_hand_once``, ``a_hand_order``, ``a_hand_fields`` and
+       ``a_hand_kind`` at the first hand-off, with tba_cpw's
+       ``a_start_aligned``
+   * - play left valid after it was taken
+     - ``tb_sched:aligned_grid_at_deadline``
+     - ``a_hand_once``, ``a_hand_order`` and ``a_hand_kind`` one cycle after
+       the first hand-off, with the testbench's order check
+   * - play left valid after it was taken
+     - ``tb_top:smoke``
+     - ``a_hand_once``, ``a_hand_order`` and ``a_hand_kind`` one cycle after
+       the first hand-off, about 95,000 cycles before the page census
+       (``a_freed_once``) and long before the end-of-run checks
+   * - zero job freed by its notice
+     - ``tb_sched:ring_abort_carrier0``
+     - ``a_no_loss`` in cycle 252,999, about 58,000 cycles before the
+       testbench's hand-off deadline check fails
+   * - zero job freed by its notice
+     - ``tb_top:ring_abort``
+     - ``a_no_loss`` in cycle 246,634, later ``a_hand_order`` and
+       ``a_hand_time``, and the descriptor status checks only at the end of
+       the run
 
 Thirty one-line mutants, half in control logic, are kept in one table with
 the test that kills each.
