@@ -20,7 +20,6 @@ module tba_grid
     output ifft_job_t                o_bin_job,
     output logic      [N_STREAM-1:0] o_slot_free,
 
-    input  logic i_flush,
     output logic o_busy
 );
 
@@ -66,7 +65,6 @@ module tba_grid
       .o_bin_sop        (o_bin_sop),
       .o_bin_job        (o_bin_job),
       .o_slot_free      (o_slot_free),
-      .i_flush          (i_flush),
       .o_busy           (rd_busy)
   );
 

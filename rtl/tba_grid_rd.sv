@@ -21,7 +21,6 @@ module tba_grid_rd
     output ifft_job_t                o_bin_job,
     output logic      [N_STREAM-1:0] o_slot_free,
 
-    input  logic i_flush,
     output logic o_busy
 );
 
@@ -49,7 +48,7 @@ module tba_grid_rd
     q_valid_nxt = q_valid_r;
     if (q_take) begin
       q_valid_nxt = 1'b1;
-    end else if (load || i_flush) begin
+    end else if (load) begin
       q_valid_nxt = 1'b0;
     end
   end
@@ -98,7 +97,7 @@ module tba_grid_rd
   assign last_bin = active_r && (bin_r == NFFT_W'(NFFT - 1));
   // A job whose last RB is still in the compressor would read the slot before that RB lands
   // (its first read comes two cycles after the load), so the load waits for the slot's words.
-  assign load = q_valid_r && !i_flush && (!active_r || last_bin) && !i_wr_pend[q_job_r.id.stream];
+  assign load = q_valid_r && (!active_r || last_bin) && !i_wr_pend[q_job_r.id.stream];
 
   always_comb begin
     if (bin_r == '0) begin
@@ -305,7 +304,7 @@ module tba_grid_rd
 `ifndef SYNTHESIS
   a_queue_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (q_valid_r && !load && !i_flush) |=> q_valid_r && $stable(
+                   (q_valid_r && !load) |=> q_valid_r && $stable(
       q_job_r
   ))
   else $error("tba_grid_rd: queued job lost");

@@ -311,7 +311,6 @@ module tba_top
       .o_bin_sop         (bin_sop),
       .o_bin_job         (bin_job),
       .o_slot_free       (slot_free),
-      .i_flush           (flush),
       .o_busy            (grid_busy)
   );
 
