@@ -20,7 +20,6 @@ module tb_grid;
   logic                bin_sop;
   ifft_job_t           bin_job;
   logic [N_STREAM-1:0] slot_free;
-  logic                flush = 1'b0;
   logic                busy;
 
   always #1 i_clk = !i_clk;
@@ -39,7 +38,6 @@ module tb_grid;
       .o_bin_sop        (bin_sop),
       .o_bin_job        (bin_job),
       .o_slot_free      (slot_free),
-      .i_flush          (flush),
       .o_busy           (busy)
   );
 
@@ -419,9 +417,13 @@ module tb_grid;
     while (busy || job_q.size() != 0) @(posedge i_clk);
     repeat (10) @(posedge i_clk);
 
-    // flush drops a queued job, the running one completes
+    // relock with a job queued behind the running one: both complete
     if (testname == "flush") begin
-      int jobs_before;
+      int     jobs_before;
+      int     late;
+      longint take_cycle;
+      longint idle_cycle;
+      if (!$value$plusargs("late=%d", late)) late = 0;
       jobs_before = n_jobs_done;
       for (int s = 0; s < 2; s++) begin
         while (slot_written[s] || slot_reading[s]) @(posedge i_clk);
@@ -430,17 +432,24 @@ module tb_grid;
       end
       repeat (8) @(posedge i_clk);
       start_job(0, 0);
+
+      // the second job is taken early, or within the last 16 bins of the first
+      if (late != 0) begin
+        while (!(have_cur && bin_idx >= 2047 - 16)) @(posedge i_clk);
+      end
       start_job(1, 0);
-      repeat (100) @(posedge i_clk);
-      @(negedge i_clk);
-      flush = 1'b1;
-      @(negedge i_clk);
-      flush = 1'b0;
-      void'(job_q.pop_back());
-      slot_reading[1] = 1'b0;
+      take_cycle = cycle;
+      if (!(job_q.size() == 2 || (have_cur && bin_idx < 2047)))
+        fail("second job not queued behind the first");
+
       while (busy) @(posedge i_clk);
-      repeat (3000) @(posedge i_clk);
-      if (n_jobs_done != jobs_before + 1) fail("flush did not drop exactly the queued job");
+      idle_cycle = cycle;
+      repeat (100) @(posedge i_clk);
+      if (n_jobs_done != jobs_before + 2)
+        fail($sformatf("%0d of the 2 taken jobs gave all their bins", n_jobs_done - jobs_before));
+      if (slot_reading[0] || slot_reading[1]) fail("slot pulse missing after the queued job");
+      if (idle_cycle - take_cycle > 2 * NFFT + GRID_RD_LAT_MAX)
+        fail($sformatf("busy for %0d cycles after the second start", idle_cycle - take_cycle));
     end
 
     // ready falls in the first reset cycle, before any reset edge
