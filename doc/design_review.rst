@@ -6,7 +6,8 @@ and who worked concrete cases through it. A second reading of the plan
 against the requirements added the rows S1 to S4. The later change that moved
 the window and pulse tables out of the frame bank onto a one-tap-per-cycle
 load was reviewed the same way from its specification alone, which gave the
-rows T1 to T4. Each row gives the failing case, its severity, the fix now in
+rows T1 to T4. Row H1 is a hang that the top-level stress runs found after
+those reviews. Each row gives the failing case, its severity, the fix now in
 the design or the reason for none, and the test or run that covers it. A row
 whose covering test does not exist yet says so.
 
@@ -274,3 +275,20 @@ whose covering test does not exist yet says so.
        pulse and response come in k + 196. Behind a load restarted in k' they
        come in k' + 196. ``tb_regs:regs_load_write`` shows that a register
        write alone inside a load is not held.
+   * - H1
+     - A relock while a job waits in the grid store's queue behind the
+       running one (``tb_top:stress_s1``, ring 0 aborted in cycle 174,428,
+       relock in cycle 227,648). The grid store dropped the queued job at the
+       flush, so it never reached the IFFT, while the scheduler held the job
+       and its eight pages until its done. The scheduler's busy stayed high,
+       so the flush never ended and no pulse could lock the block again.
+     - high
+     - The grid store has no flush input and runs every job it has taken,
+       the queued one included. The IFFT reports its done, the scheduler
+       returns its pages, and the flush ends at most one job later than
+       before. The reader asserts that a queued job is only ever removed by
+       its load.
+     - unit runs ``tb_grid:flush`` and ``tb_grid:flush_late`` (a second job
+       queued early or within the last 16 bins of the running one, both give
+       all their bins and slot pulses, idle within 4,128 cycles of the second
+       start), top-level runs ``tb_top:stress_s1`` to ``stress_s4``

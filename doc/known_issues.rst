@@ -11,23 +11,6 @@ reason.
 
    * - Item
      - Reason
-   * - A relock after a ring abort can leave the flush busy for good
-     - ``tb_top:stress_s1`` (seed 201, the simulator) aborts ring 0
-       (``RING_CTRL`` = 3) in cycle 174,428 and leaves it idle, then
-       relocks in cycle 227,648 (output time 126,570). ``STATUS[2]`` still
-       reads 1 30,000 cycles later, so no pulse can lock the block again.
-       No AXI transaction is open and both rings are idle, or running once
-       enabled again during the flush, so the DMA has drained. The timer's
-       Relock section and the DMA's flush rules ask for the flush to end at
-       relock + 1,025 or as soon as every unit has drained. Trial runs of
-       the same seed with the relock moved gave: still busy 300,000 cycles
-       after a relock in 227,648, hangs alike for relocks in 225,430 to
-       229,430, the flush ending in cycle 235,295 for relocks in 231,430
-       and 233,430, and the flush ending within 2,525 cycles for relocks
-       in 176,430 to 223,430 and in 239,430 to 254,430. The same hang ends
-       ``tb_top:stress_s4`` in the simulator and ``tb_top:stress_s1`` in
-       Verilator, which draws other plans from the same seeds. Both runs
-       stay in the suite and are listed in ``dv/known_failures.txt``.
    * - CI wall time above half an hour
      - ``make ci`` (``.ci/run``) took 41.5 minutes on 8 cores before its
        coverage step, against the aim of 30. The two simulators, the proofs

@@ -42,6 +42,12 @@ selected (P3), and the mantissas are shifted into s2.13 in the output
 register. A queued job loads in the cycle of the running job's bin 2047, so
 the next bin 0 follows with no gap.
 
+The queue is not cleared at a relock. A job that waits behind the running one
+still loads and runs, so the IFFT reports its done and ``tba_sched`` gets the
+job's pages back. Dropping it would leave the scheduler waiting for a done
+that never comes, and the flush would not end. The cost is at most one more
+job (2,048 cycles) in the flush.
+
 The first RB a job reads is RB N/2 at bin 1, two cycles after the load, and
 a beat needs seven cycles to reach the RAM. When that RB is the last one
 written (a range ending at the RB across DC for odd N) and the job follows
@@ -83,8 +89,10 @@ while jobs read. The testbench checks every bin bit for bit, the sop, the job
 record, back-to-back jobs without a gap, the start latency, the slot pulses,
 and ready low under reset, in the first reset cycle too. The bin 0 cycle is
 checked exactly against the latest of a + 6, b + 12 and the previous bin 2047.
-A flush test checks that a queued job is dropped and the running one
-completes. The dc_last test writes ranges ending at RB N/2 (N of 75, 15, 25,
+The flush tests queue a second job behind the running one, taken either
+early or within the last 16 bins of the first, as at a relock, and check
+that both jobs give all their bins and slot pulses and that the unit is idle
+within 2 x 2048 + 32 cycles of the second start. The dc_last test writes ranges ending at RB N/2 (N of 75, 15, 25,
 50, 99 and 6), with the last RB written last and the job offered in the
 cycle after its last beat, either on an idle reader or within 15 cycles of
 the previous job's end. All runs of ``tb_grid.tests`` pass in both simulators.

@@ -22,7 +22,6 @@ Port                       Dir   Width  Meaning
 ``o_bin_sop``              out   1      bin 0 of a job
 ``o_bin_job``              out   --     ``ifft_job_t`` of the job, held for all its bins
 ``o_slot_free``            out   8      one-cycle pulse: the slot has been read
-``i_flush``                in    1      drop a job taken but not started
 ``o_busy``                 out   1      a beat or a job is inside the unit
 =========================  ====  =====  ==========================================================
 
@@ -96,7 +95,9 @@ Job timing
 - ``o_slot_free[slot]`` pulses for one cycle three cycles before the job's
   bin 2047, after the last read of the slot. The latency from start to bin 0
   is within GRID_RD_LAT_MAX = 32.
-- ``i_flush`` drops a waiting job, which gives no bins and no slot pulse. The
-  running job completes.
+- Every job taken gives all its bins and its slot pulse, the waiting one
+  included, also across a relock flush. The unit has no flush input,
+  because ``tba_sched`` returns a started job's pages only at its
+  ``i_job_done``, and a job dropped here would never reach the IFFT.
 - ``o_busy`` is high while a beat is being compressed or written, a job waits,
   or bins are being produced.
