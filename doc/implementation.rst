@@ -97,7 +97,7 @@ the latest path, which layout then repairs.
 Unit       Cells   Flip-flops  Area (um2)   Slack (ps)  Latest path
 =========  ======  ==========  ===========  ==========  ===========================================================
 tba_fft    38,176  9,978       10,847       +12         ``g_stage[1].g_twiddle.u_twiddle.tw_re_r`` to ``part_ii_r``
-tba_grid   9,024   2,364       20,975       +52         ``u_comp.in_valid_r`` to ``u_rd.lower_r``
+tba_grid   9,030   2,368       20,976       +34         ``u_comp.in_valid_r`` to ``u_rd.lower_r``
 tba_cfr    89,964  18,927      12,938       -19         ``g_stage[1].u_stage.p_ii4_r`` to ``term_i5_r``
 tba_cpw    32,372  9,365       5,394        +3          ``suffix_r`` to ``u_window.u_sfx_q.lo_r``
 tba_mix    22,871  4,436       3,394        +11         ``i_cfg`` to ``gprod_q_r``
@@ -127,7 +127,7 @@ tba_cfr    89,964  2       34,537      +178.07   +41.42   +853.88   +12.47   equ
 tba_cpw    32,372  2       24,287      +199.45   +45.05   +509.26   +12.10   equal
 tba_regs   22,388  0       24,287      +487.67   +56.06   +638.93   +20.15   equal
 tba_duc    22,560  0       9,723       +122.65   +40.44   +794.89   +10.24   equal
-tba_grid   9,024   13      53,604      +470.69   +50.81   +639.45   +18.96   equal
+tba_grid   9,030   13      53,604      +402.25   +51.74   +605.27   +16.36   equal
 tba_mix    22,871  1       24,287      +127.45   +42.23   +799.08   +13.60   equal
 tba_pool   3,673   88      78,153      +581.55   +77.91   +998.98   +20.55   equal
 tba_sched  17,195  0       6,017       +692.98   +49.31   +1095.85  +15.65   equal
