@@ -117,7 +117,7 @@ T - 4,384.
 Formal proofs
 ~~~~~~~~~~~~~
 
-SymbiYosys runs two proofs from ``formal/``, both by k-induction and so
+SymbiYosys runs three proofs from ``formal/``, all by k-induction and so
 unbounded. A base case of depth N checks the first N cycles after reset, and
 the induction step covers every later cycle.
 
@@ -135,6 +135,13 @@ the induction step covers every later cycle.
        exactly once in the free list, the staging set or the owned set, list
        pointers consistent, owned plus free equals the pool
      - smtbmc bitwuzla, 2
+   * - ``handoff``, task ``prove``
+     - tba_sched with the 32-job table, the real hand-off and page table,
+       the deadline-order choice, the allocator and the deadline flags free
+     - hand-off order per stream, one grid per stream, no zero notice for a
+       started job, nothing lost or handed twice, a finished job with the
+       pages of its start
+     - smtbmc bitwuzla, 3
    * - ``progress``, task ``prove``
      - tba_sched with the 32-job table, 32-bit output time and the product
        leads (grid 21,504, start 4,384, records up to 65,536 cycles ahead)
@@ -195,10 +202,11 @@ Records come one per cycle, so no two symbols share a start time and only
 the tie among the antennas of one symbol is exercised. With the carrier
 comparison of the choice reversed, the ``order`` induction fails.
 
-The proofs do not cover the hand-off order per stream or the
-one-grid-per-stream rule. Those are concurrent assertions in the RTL,
-checked in every tb_sched run. Each formal property above is also written
-there as a concurrent assertion (``a_start_in_time``, ``a_taken_in_time``,
+The ``handoff`` proof and its assumptions on the neighbouring units are
+described in the verification plan. Its properties also run in simulation
+through the checker ``tba_sched_handoff_sva``, bound to every tba_sched
+instance in the unit and top-level testbenches. Each formal property of the
+other two proofs is also written in the RTL as a concurrent assertion (``a_start_in_time``, ``a_taken_in_time``,
 ``a_deadlines_kept``, ``a_edf_order``, ``a_wait_order``, ``a_take_ready``,
 ``a_given_once``, ``a_push_owned``, ``a_none_lost``, ``a_list_ok``,
 ``a_count``), so tb_sched checks them in simulation at full size. The lemmas
