@@ -72,14 +72,15 @@ side, and last the coverage report:
 | `make elab` | the synthesis tool's design lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | the model self-tests, then every unit and top-level testbench in the team's simulator and again in Verilator from a random initial state, with coverage counting |
 | `make coverage` | line and branch coverage of the RTL merged over all passing Verilator runs, unit and top level, against 90 %, and the test plan's covergroup bins |
-| `make formal` | SymbiYosys proofs of the page allocator and of the scheduler's progress |
+| `make formal` | SymbiYosys proofs of the page allocator, the scheduler's progress and its hand-off to the CP unit |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, and the three deliberate test bugs of `dv/mutants/test_bugs.tsv` against `tb_top:full_load_short` |
 
 Before a release, `make timing20` runs the two 20-frame timing runs and two
 relock runs, `make synth` synthesizes the whole design and reports its
-storage, and `make pnr`,
-`make equiv` and `make gatesim` lay out every unit, prove each routed netlist
-equal to its RTL and run the synthesized top from an unknown state. Layout
+storage, `make equiv-synth-tba_top` proves the synthesized design equal to
+its RTL, and `make pnr`, `make equiv` and `make gatesim` lay out every unit,
+prove each routed netlist equal to its RTL and run the synthesized top from
+an unknown state. Layout
 runs unit by unit at full size from `syn/config.mk` and `syn/tba.sdc`.
 
 The machine needs the tools listed in `tools/README.rst`, Python 3 with the
