@@ -42,6 +42,8 @@ Class                Role
 ``tba_stim``         rings, RB ranges, commit time and timed doorbells of a
                      random run
 ``tba_ddr_knobs``    read latency and back-pressure of the DDR model for a run
+``tba_test_base``    what the test classes share: the ``+cycles`` override,
+                     posting on both rings and thresholds above the RMS
 ``tba_tests``        the test programs selected by ``+test=NAME``
 ``tba_table_tests``  the table switch tests and the stream check run
 ``tba_tests_rand``   the constrained-random test programs

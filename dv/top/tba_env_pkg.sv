@@ -13,6 +13,7 @@ package tba_env_pkg;
   `include "tba_scoreboard.sv"
   `include "tba_capture.sv"
   `include "tba_env.sv"
+  `include "tba_test_base.sv"
   `include "tba_tests_tables.sv"
   `include "tba_tests_cfr1.sv"
   typedef class tba_timing_tests;

@@ -1,36 +1,16 @@
-class tba_tests;
-  tba_env env;
-  int     rb_list[6] = '{6, 15, 25, 50, 75, 100};
-  int     dwpts_norm_list[4] = '{6592, 19760, 21952, 24144};
-  int     dwpts_ext_list[4] = '{7680, 20480, 23040, 25600};
-  longint length;
+class tba_tests extends tba_test_base;
+  int rb_list[6] = '{6, 15, 25, 50, 75, 100};
+  int dwpts_norm_list[4] = '{6592, 19760, 21952, 24144};
+  int dwpts_ext_list[4] = '{7680, 20480, 23040, 25600};
 
   function new(tba_env env);
-    this.env = env;
-  endfunction
-
-  function longint cycles(longint dflt);
-    longint v;
-    if ($value$plusargs("cycles=%d", v)) return v;
-    return dflt;
+    super.new(env);
   endfunction
 
   function tba_cfg base_cfg();
     tba_cfg c = new();
     c.sfn_init = $urandom_range(1023);
     return c;
-  endfunction
-
-  // 8 dB above the expected RMS of the sum of the enabled carriers
-  function int thresh_8db(tba_cfg c);
-    real rms = 0.0;
-    for (int k = 0; k < 2; k++)
-      if (c.car_en[k]) begin
-        int  shift = $countones(c.fft_shift[k]);
-        real x = env.sw.amplitude * $sqrt(12.0 * c.n_rb[k]) / (2.0 ** shift);
-        rms += x * x;
-      end
-    return $rtoi($sqrt(rms) * (10.0 ** (8.0 / 20.0)));
   endfunction
 
   // Reset, configure, post every descriptor of the run and lock; returns the pulse cycle
@@ -42,13 +22,7 @@ class tba_tests;
     p = env.ctl.cycle + 400;
     $display("[test] programmed at %0d, lock pulse at %0d, run of %0d cycles", env.ctl.cycle, p, len);
     env.plan(cfg, p, p + len);
-    for (int c = 0; c < 2; c++)
-      if (cfg.car_en[c]) begin
-        automatic int cc = c;
-        fork
-          env.post_all(cc, p + len + 100000);
-        join_none
-      end
+    post_rings(p + len + 100000, cfg.car_en);
     env.pulse.start(p);
   endtask
 
@@ -117,7 +91,7 @@ class tba_tests;
         cfg.set_window(0, 16);
         cfg.set_window(1, 16);
         cfg.cfr_bypass = 2'b00;
-        cfg.cfr_thresh[0] = 16'(thresh_8db(cfg));
+        cfg.cfr_thresh[0] = thresh_db(cfg, 8.0);
         // a lower threshold in dB below the 8 dB one, enough peaks to use up the generators
         if ($value$plusargs("cfr_below=%d", below))
           cfg.cfr_thresh[0] = 16'($rtoi(cfg.cfr_thresh[0] * (10.0 ** (-below / 20.0))));
@@ -143,7 +117,7 @@ class tba_tests;
         void'($value$plusargs("dwpts_norm=%d", cfg.dwpts_norm));
         cfg.set_window(0, 64);
         cfg.cfr_bypass = 2'b00;
-        cfg.cfr_thresh[0] = 16'(thresh_8db(cfg));
+        cfg.cfr_thresh[0] = thresh_db(cfg, 8.0);
         cfg.cfr_thresh[1] = cfg.cfr_thresh[0];
         cfg.set_cfr_pulse(63, 0.16);
         length = cycles(16 * 30720 + 16 * cfg.dwpts_norm + 100000);
@@ -355,12 +329,7 @@ class tba_tests;
     env.sw.commit();
     if (env.ctl.cycle + 400 > p) env.error("programming after the relock ran past the new pulse");
     env.plan(cfg2, p, p + length);
-    for (int c = 0; c < 2; c++) begin
-      automatic int cc = c;
-      fork
-        env.post_all(cc, p + length + 100000);
-      join_none
-    end
+    post_rings(p + length + 100000);
     env.wait_until(p + length);
     env.cov.cg_relock.sample((p - p1) % tba_pkg::FRAME_CYC);
 
@@ -429,12 +398,7 @@ class tba_tests;
     env.sw.setup_ring(1, 40'h80_0001_1000, 64);
     p = env.ctl.cycle + 400;
     env.plan(cfg, p, p + length, next);
-    for (int c = 0; c < 2; c++) begin
-      automatic int cc = c;
-      fork
-        env.post_all(cc, p + length + 100000);
-      join_none
-    end
+    post_rings(p + length + 100000);
     env.pulse.start(p);
     // the pulse of the next frame comes one cycle late: one missing and one bad pulse
     env.pulse.add(p + 4915200 + 1);
@@ -541,12 +505,7 @@ class tba_tests;
     env.plan(cfg, p, p + length);
     env.model.banks = banks;
     env.model.build(p + length);
-    for (int c = 0; c < 2; c++) begin
-      automatic int cc = c;
-      fork
-        env.post_all(cc, p + length + 100000);
-      join_none
-    end
+    post_rings(p + length + 100000);
     env.pulse.start(p);
     // the DwPTS of frame f is written after the commit of frame f - 1
     fork
@@ -617,12 +576,7 @@ class tba_tests;
     env.ddr.record_bursts = 1;
     env.bus.wr(tba_pkg::REG_IRQ_ENABLE, 32'(1) << tba_pkg::IRQ_RING1_IDLE);
     setup(cfg, length, p);
-    for (int c = 0; c < 2; c++) begin
-      automatic int cc = c;
-      fork
-        env.post_all(cc, p + length + 100000);
-      join_none
-    end
+    post_rings(p + length + 100000);
 
     // abort in mid-traffic
     env.wait_until(env.model.frame_start(0) + 150000 + $urandom_range(20000));
@@ -781,12 +735,7 @@ class tba_tests;
     end else next.ant_delay = '{8, 0, 10, 20};
     length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + tba_pkg::FRAME_CYC + 16 * 30720 + 60000);
     setup(cfg, length, p, next);
-    for (int c = 0; c < 2; c++) begin
-      automatic int cc = c;
-      fork
-        env.post_all(cc, p + length + 100000);
-      join_none
-    end
+    post_rings(p + length + 100000);
     env.commit_next(next);
   endtask
 
@@ -809,12 +758,7 @@ class tba_tests;
     cfg.clip_level = 16'd6000;
     length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + 2 * 16 * 30720 - 20000);
     setup(cfg, length, p);
-    for (int c = 0; c < 2; c++) begin
-      automatic int cc = c;
-      fork
-        env.post_all(cc, p + length + 100000);
-      join_none
-    end
+    post_rings(p + length + 100000);
     base = env.model.frame_start(0);
     foreach (cleared_at[k, a]) cleared_at[k][a] = p;
 

@@ -21,12 +21,8 @@ class tba_cfr1_tests extends tba_table_tests;
   // short pulse keeps the generators from running out on most of them.
   // Stage 0's threshold changes too and must have no effect.
   task cfr_switch_s1(tba_cfg cfg);
-    longint p;
     tba_cfg next;
-    cfg.car_en = '{1, 1};
-    cfg.tdd = '{2'd0, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd0};
-    cfg.nco[0] = 32'hF000_0000;
-    cfg.nco[1] = 32'h1000_0000;
+    two_subframes(cfg);
     cfg.ant_delay = '{0, 63, 17, 40};
     cfg.cfr_bypass = 2'b01;
     cfg.cfr_thresh[0] = 16'd7000;
@@ -36,10 +32,6 @@ class tba_cfr1_tests extends tba_table_tests;
     next.cfr_thresh[0] = 16'd6000;
     next.cfr_thresh[1] = 16'd4400;
     next.set_cfr_pulse(21, 0.15);
-    length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + tba_pkg::FRAME_CYC + 16 * 30720 + 60000);
-    setup(cfg, length, p, next);
-    env.commit_next(next);
-    env.wait_until(p + length);
-    env.finish(p, p + length);
+    switch_at_frame(cfg, next);
   endtask
 endclass

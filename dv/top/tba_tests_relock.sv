@@ -1,19 +1,10 @@
-class tba_limit_tests;
-  tba_env env;
-  longint length;
-
+class tba_limit_tests extends tba_test_base;
   localparam int unsigned FLUSH_DRAIN = 1024;  // timer ignores the flush busy for this long
   localparam int unsigned PROBE_AT = 600;      // pulse inside the drain, after the relock
   localparam int unsigned LATE_FIRST = 150000; // main variant, ADVANCE below ADVANCE_MAX
 
   function new(tba_env env);
-    this.env = env;
-  endfunction
-
-  function longint cycles(longint dflt);
-    longint v;
-    if ($value$plusargs("cycles=%d", v)) return v;
-    return dflt;
+    super.new(env);
   endfunction
 
   task run(string name, tba_cfg cfg);
@@ -24,18 +15,6 @@ class tba_limit_tests;
     endcase
     env.summary(name);
   endtask
-
-  // threshold in dB above the expected RMS of the sum of the enabled carriers
-  function bit [15:0] thresh_db(tba_cfg c, real db);
-    real rms = 0.0;
-    for (int k = 0; k < 2; k++)
-      if (c.car_en[k]) begin
-        int  shift = $countones(c.fft_shift[k]);
-        real x = env.sw.amplitude * $sqrt(12.0 * c.n_rb[k]) / (2.0 ** shift);
-        rms += x * x;
-      end
-    return 16'($rtoi($sqrt(rms) * (10.0 ** (db / 20.0))));
-  endfunction
 
   function void counters_zero(string when, int first, int last, bit [31:0] v[13]);
     for (int i = first; i <= last; i++)
@@ -94,12 +73,7 @@ class tba_limit_tests;
     for (int c = 0; c < 2; c++) env.sw.setup_ring(c, 40'h80_0000_1000 + 40'h1_0000 * c, 16);
     p1 = env.ctl.cycle + 400;
     env.plan(cfg, p1, p1 + 400000);
-    for (int c = 0; c < 2; c++) begin
-      automatic int cc = c;
-      fork
-        env.post_all(cc, p1 + 500000);
-      join_none
-    end
+    post_rings(p1 + 500000);
     env.pulse.start(p1);
     $display("[test] first lock at %0d, CFR %s, thresholds %0d", p1, bypass ? "bypassed" : "on",
              cfg.cfr_thresh[0]);
@@ -174,12 +148,7 @@ class tba_limit_tests;
     env.plan(cfg2, p, p + length);
     env.sw.stop = 0;
     for (int c = 0; c < 2; c++) env.sw.restart_ring(c);
-    for (int c = 0; c < 2; c++) begin
-      automatic int cc = c;
-      fork
-        env.post_all(cc, p + length + 100000);
-      join_none
-    end
+    post_rings(p + length + 100000);
     env.wait_until(p + 100);
     env.bus.rd(tba_pkg::REG_STATUS, v);
     if (!v[0]) env.error("not locked 100 cycles after the new pulse");

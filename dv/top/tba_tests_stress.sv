@@ -112,8 +112,7 @@ class tba_stress_plan;
   endfunction
 endclass
 
-class tba_stress_tests;
-  tba_env          env;
+class tba_stress_tests extends tba_test_base;
   tba_stress_plan  plan;
   tba_ddr_knobs    knobs;
   tba_tests_rand   rnd;
@@ -136,23 +135,11 @@ class tba_stress_tests;
   tba_cfg          next_bank;
 
   function new(tba_env env);
-    this.env = env;
+    super.new(env);
   endfunction
 
   function bit [11:0] ring_reg(int c, bit [11:0] offset);
     return tba_pkg::REG_RING_BASE + 12'(c) * tba_pkg::REG_RING_STRIDE + offset;
-  endfunction
-
-  // Threshold in dB above the expected RMS at the antennas, each carrier at its gain
-  function bit [15:0] thresh_db(tba_cfg c, real db);
-    real rms = 0.0;
-    for (int k = 0; k < 2; k++)
-      if (c.car_en[k]) begin
-        int  shift = $countones(c.fft_shift[k]);
-        real x = env.sw.amplitude * $sqrt(12.0 * c.n_rb[k]) / (2.0 ** shift) * c.gain[k] / 32768.0;
-        rms += x * x;
-      end
-    return 16'($rtoi($sqrt(rms) * (10.0 ** (db / 20.0))));
   endfunction
 
   // With CFR on every antenna takes each carrier at the gain of antenna 0, so
@@ -165,8 +152,8 @@ class tba_stress_tests;
     for (int a = 1; a < 4; a++)
       for (int k = 0; k < 2; k++) c.gain[2*a+k] = c.gain[k];
     c.cfr_bypass = 2'b00;
-    c.cfr_thresh[0] = thresh_db(c, 6.5);
-    c.cfr_thresh[1] = thresh_db(c, 6.0);
+    c.cfr_thresh[0] = thresh_db(c, 6.5, 1);
+    c.cfr_thresh[1] = thresh_db(c, 6.0, 1);
     c.set_cfr_pulse(63, 0.16);
   endfunction
 

@@ -1,15 +1,7 @@
-class tba_table_tests;
-  tba_env env;
-  longint length;
+class tba_table_tests extends tba_test_base;
 
   function new(tba_env env);
-    this.env = env;
-  endfunction
-
-  function longint cycles(longint dflt);
-    longint v;
-    if ($value$plusargs("cycles=%d", v)) return v;
-    return dflt;
+    super.new(env);
   endfunction
 
   task run(string name, tba_cfg cfg);
@@ -31,13 +23,25 @@ class tba_table_tests;
     $display("[test] programmed at %0d, lock pulse at %0d, run of %0d cycles", env.ctl.cycle, p, len);
     env.plan(cfg, p, p + len, later);
     env.pulse.start(p);
-    for (int c = 0; c < 2; c++)
-      if (cfg.car_en[c]) begin
-        automatic int cc = c;
-        fork
-          env.post_all(cc, p + len + 100000);
-        join_none
-      end
+    post_rings(p + len + 100000, cfg.car_en);
+  endtask
+
+  // Subframes 9 of frame 0 and 0 of frame 1 sent, the rest uplink
+  function void two_subframes(tba_cfg cfg);
+    cfg.car_en = '{1, 1};
+    cfg.tdd = '{2'd0, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd0};
+    cfg.nco[0] = 32'hF000_0000;
+    cfg.nco[1] = 32'h1000_0000;
+  endfunction
+
+  // Runs into subframe 0 of frame 1 with next committed for the frame boundary
+  task switch_at_frame(tba_cfg cfg, tba_cfg next);
+    longint p;
+    length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + tba_pkg::FRAME_CYC + 16 * 30720 + 60000);
+    setup(cfg, length, p, next);
+    env.commit_next(next);
+    env.wait_until(p + length);
+    env.finish(p, p + length);
   endtask
 
   // STREAM CHECK
@@ -62,22 +66,14 @@ class tba_table_tests;
   // of frame 1 overlaps the old frame's last symbol with the old falling
   // window and the new rising one.
   task win_table(tba_cfg cfg);
-    longint p;
     tba_cfg next;
-    cfg.car_en = '{1, 1};
-    cfg.tdd = '{2'd0, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd0};
-    cfg.nco[0] = 32'hF000_0000;
-    cfg.nco[1] = 32'h1000_0000;
+    two_subframes(cfg);
     cfg.set_window(0, 32);
     cfg.set_window_linear(1, 64);
     next = cfg.copy();
     next.set_window_linear(0, 64);
     next.set_window(1, 16);
-    length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + tba_pkg::FRAME_CYC + 16 * 30720 + 60000);
-    setup(cfg, length, p, next);
-    env.commit_next(next);
-    env.wait_until(p + length);
-    env.finish(p, p + length);
+    switch_at_frame(cfg, next);
   endtask
 
   // CFR SETTINGS SWITCH
@@ -85,12 +81,8 @@ class tba_table_tests;
   // length and thresholds changed at the first frame boundary. The capture is
   // compared sample by sample with the peak-cancellation model.
   task cfr_switch(tba_cfg cfg);
-    longint p;
     tba_cfg next;
-    cfg.car_en = '{1, 1};
-    cfg.tdd = '{2'd0, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd2, 2'd0};
-    cfg.nco[0] = 32'hF000_0000;
-    cfg.nco[1] = 32'h1000_0000;
+    two_subframes(cfg);
     cfg.ant_delay = '{0, 63, 0, 63};
     cfg.cfr_bypass = 2'b00;
     cfg.cfr_thresh[0] = 16'd7000;
@@ -100,10 +92,6 @@ class tba_table_tests;
     next.cfr_thresh[0] = 16'd6600;
     next.cfr_thresh[1] = 16'd7200;
     next.set_cfr_pulse(31, 0.10);
-    length = cycles(longint'(tba_pkg::FRAME_CYC) - cfg.advance + tba_pkg::FRAME_CYC + 16 * 30720 + 60000);
-    setup(cfg, length, p, next);
-    env.commit_next(next);
-    env.wait_until(p + length);
-    env.finish(p, p + length);
+    switch_at_frame(cfg, next);
   endtask
 endclass
