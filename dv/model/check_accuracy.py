@@ -16,9 +16,7 @@ def measure(capture):
     model = tm.Model(config, capture.symbols, capture.n_frames)
     failures += model.problems
     end = capture.end_slot
-    for car, ant, slot in model.missing_in(capture.first_slot, end):
-        failures.append("carrier %d antenna %d frame %d subframe %d symbol %d is transmitted "
-                        "but not listed" % (car, ant, slot.frame, slot.subframe, slot.symbol))
+    failures += sc.unlisted(model, capture.first_slot, end)
     rows = []
     capture.tallies = []
     for ant in range(tm.N_ANT):
@@ -52,17 +50,7 @@ def print_tables(rows):
 
 
 def main(argv):
-    if len(argv) != 2:
-        print("usage: check_accuracy.py CAPTURE_DIR")
-        return 2
-    try:
-        capture = tm.Capture(argv[1])
-        rows, failures = measure(capture)
-    except (tm.ModelError, OSError) as error:
-        print("RESULT: FAIL %s" % error)
-        return 1
-    print_tables(rows)
-    return sc.verdict(failures)
+    return sc.run_checker(argv, "check_accuracy.py", measure, print_tables)
 
 
 if __name__ == "__main__":

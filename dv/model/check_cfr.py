@@ -18,9 +18,7 @@ def measure(capture):
     model = tm.Model(config, capture.symbols, capture.n_frames)
     failures += model.problems
     end = capture.end_slot
-    for car, ant, slot in model.missing_in(capture.first_slot, end):
-        failures.append("carrier %d antenna %d frame %d subframe %d symbol %d is transmitted "
-                        "but not listed" % (car, ant, slot.frame, slot.subframe, slot.symbol))
+    failures += sc.unlisted(model, capture.first_slot, end)
     papr_rows = []
     evm_rows = []
     for ant in range(tm.N_ANT):
@@ -67,16 +65,7 @@ def measure(capture):
     return papr_rows, evm_rows, failures
 
 
-def main(argv):
-    if len(argv) != 2:
-        print("usage: check_cfr.py CAPTURE_DIR")
-        return 2
-    try:
-        capture = tm.Capture(argv[1])
-        papr_rows, evm_rows, failures = measure(capture)
-    except (tm.ModelError, OSError) as error:
-        print("RESULT: FAIL %s" % error)
-        return 1
+def print_tables(papr_rows, evm_rows):
     print("%-4s %10s %14s %14s %12s %12s %6s" % ("ant", "samples", "PAPR ref (dB)",
                                                 "PAPR dut (dB)", "thr0 (dB)", "thr1 (dB)",
                                                 "leaks"))
@@ -86,7 +75,10 @@ def main(argv):
     print("%-4s %4s %8s %10s" % ("ant", "car", "symbols", "EVM (%)"))
     for ant, car, symbols, figure in evm_rows:
         print("%-4d %4d %8d %10.3f" % (ant, car, symbols, 100 * figure))
-    return sc.verdict(failures)
+
+
+def main(argv):
+    return sc.run_checker(argv, "check_cfr.py", measure, print_tables)
 
 
 if __name__ == "__main__":

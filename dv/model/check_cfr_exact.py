@@ -15,9 +15,7 @@ def measure(capture):
         raise tm.ModelError("both CFR stages are bypassed in every bank")
     model = tm.Model(config, capture.symbols, capture.n_frames)
     failures = list(model.problems)
-    for car, ant, slot in model.missing_in(capture.first_slot, capture.end_slot):
-        failures.append("carrier %d antenna %d frame %d subframe %d symbol %d is transmitted "
-                        "but not listed" % (car, ant, slot.frame, slot.subframe, slot.symbol))
+    failures += sc.unlisted(model, capture.first_slot, capture.end_slot)
     rows = []
     first = capture.first_slot
     count = capture.end_slot - first
@@ -49,22 +47,16 @@ def measure(capture):
     return rows, failures
 
 
-def main(argv):
-    if len(argv) != 2:
-        print("usage: check_cfr_exact.py CAPTURE_DIR")
-        return 2
-    try:
-        capture = tm.Capture(argv[1])
-        rows, failures = measure(capture)
-    except (tm.ModelError, OSError) as error:
-        print("RESULT: FAIL %s" % error)
-        return 1
+def print_table(rows):
     print("%-4s %10s %14s %14s %10s %10s" % ("ant", "samples", "max diff LSB", "peaks", "skips",
                                             "ambiguous"))
     for ant, checked, largest, peaks, skips, ambiguous in rows:
         print("%-4d %10d %14.1f %14s %10s %10d" % (ant, checked, largest, "%d %d" % tuple(peaks),
                                                    "%d %d" % tuple(skips), ambiguous))
-    return sc.verdict(failures)
+
+
+def main(argv):
+    return sc.run_checker(argv, "check_cfr_exact.py", measure, print_table)
 
 
 if __name__ == "__main__":

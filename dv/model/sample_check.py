@@ -224,6 +224,28 @@ def describe_worst(tally):
             % (tally.ant, worst.name(), worst.snr(), worst.floor(), worst.max_error))
 
 
+def unlisted(model, lo, hi):
+    """Failure lines for the symbols transmitted in slots lo to hi but not listed."""
+    return ["carrier %d antenna %d frame %d subframe %d symbol %d is transmitted "
+            "but not listed" % (car, ant, slot.frame, slot.subframe, slot.symbol)
+            for car, ant, slot in model.missing_in(lo, hi)]
+
+
+def run_checker(argv, script, measure, report):
+    """Command line of a capture checker: measure returns the figures for report, then the failures."""
+    if len(argv) != 2:
+        print("usage: %s CAPTURE_DIR" % script)
+        return 2
+    try:
+        capture = tm.Capture(argv[1])
+        *figures, failures = measure(capture)
+    except (tm.ModelError, OSError) as error:
+        print("RESULT: FAIL %s" % error)
+        return 1
+    report(*figures)
+    return verdict(failures)
+
+
 def verdict(failures):
     """Prints the failures and the closing line, and returns the exit code."""
     for line in failures:
