@@ -26,7 +26,7 @@ cover: depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS tba_pkg.sv tba_ram_2p.sv tba_sched_pages.sv tba_sched_edf.sv tba_sched_handoff.sv tba_sched.sv tba_sched_handoff_fv.sv --top tba_sched_handoff_fv --blackboxed-module tba_sched_edf --blackboxed-module tba_sched_pages
+read_slang -D FORMAL -U SYNTHESIS tba_pkg.sv tba_ram_2p.sv tba_sched_pages.sv tba_sched_edf.sv tba_sched_handoff.sv tba_sched.sv tba_sched_handoff_model.sv tba_sched_handoff_fv.sv --top tba_sched_handoff_fv --blackboxed-module tba_sched_edf --blackboxed-module tba_sched_pages
 cutpoint -blackbox
 cutpoint tba_sched_handoff_fv/u_dut.grid_due_r tba_sched_handoff_fv/u_dut.start_due_r
 prep -top tba_sched_handoff_fv
@@ -39,4 +39,5 @@ chformal -remove tba_sched_handoff_fv/u_dut.p_*
 ../rtl/tba_sched_edf.sv
 ../rtl/tba_sched_handoff.sv
 ../rtl/tba_sched.sv
+../dv/unit/sched/tba_sched_handoff_model.sv
 tba_sched_handoff_fv.sv

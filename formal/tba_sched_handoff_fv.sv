@@ -65,131 +65,75 @@ module tba_sched_handoff_fv
     rst_n <= 1'b1;
   end
 
-  // JOB TABLE VIEW
-  logic    [N_JOB-1:0][         2:0] state;
-  logic    [N_JOB-1:0]               normal;  // wait, run, done or zero
-  logic    [N_JOB-1:0]               handable;
-  logic    [N_JOB-1:0]               created;
-  logic                              taken;
-  logic                              accept;
-  job_id_t                           play_id;
-  cyc_t    [N_JOB-1:0]               job_t;
-  logic    [N_JOB-1:0][STREAM_W-1:0] job_stream;
+  // JOB TABLE VIEW AND BOOKKEEPING
+  logic    [   N_JOB-1:0][         2:0] state;
+  logic    [   N_JOB-1:0]               normal;  // wait, run, done or zero
+  logic    [   N_JOB-1:0]               handable;
+  logic                                 taken;
+  logic                                 accept;
+  job_id_t                              play_id;
+  cyc_t    [   N_JOB-1:0]               job_t;
+  logic    [   N_JOB-1:0][STREAM_W-1:0] job_stream;
+  logic    [   N_JOB-1:0]               pend;  // created, not yet handed off or flushed
+  logic    [   N_JOB-1:0]               started;  // start taken since creation
+  logic    [   N_JOB-1:0]               running;  // start taken, done not yet seen
+  ticket_t [   N_JOB-1:0]               ticket;
+  ticket_t [   N_CAR-1:0]               create_cnt;
+  ticket_t [N_STREAM-1:0]               hand_cnt;
+  logic    [N_STREAM-1:0]               held;
+  job_id_t [N_STREAM-1:0]               holder;
+  logic                                 flush_d;
 
-  assign taken   = start_valid && i_job_start_ready;
-  assign accept  = play_valid && i_play_ready;
+  assign state   = u_dut.state_r;
   assign play_id = play.id;
 
-  always_comb begin
-    for (int job = 0; job < N_JOB; job++) begin
-      job_id_t id;
-      id = JOB_W'(job);
-      state[job] = u_dut.state_r[job];
-      normal[job] = (state[job] == ST_WAIT) || (state[job] == ST_RUN) || (state[job] == ST_DONE)
-          || (state[job] == ST_ZERO);
-      handable[job] = (state[job] == ST_DONE) || ((state[job] == ST_ZERO) && !u_dut.note_r[job]);
-      created[job] = u_dut.create && (u_dut.new_sym == sym_of(id));
-      job_t[job] = u_dut.sym_t_r[sym_of(id)];
-      job_stream[job] = id.stream;
-    end
-  end
-
-  // BOOKKEEPING
-  // Each created job draws a ticket from its carrier's count, and each hand-off
-  // of a stream must carry the next ticket of that stream.
-  logic                   flush_d;
-  logic    [   N_JOB-1:0] pend;  // created, not yet handed off or flushed
-  logic    [   N_JOB-1:0] started;  // start taken since creation
-  logic    [   N_JOB-1:0] running;  // start taken, done not yet seen
-  ticket_t [   N_JOB-1:0] ticket;
-  ticket_t [   N_CAR-1:0] create_cnt;
-  ticket_t [N_STREAM-1:0] hand_cnt;
+  tba_sched_handoff_model u_model (
+      .i_clk            (i_clk),
+      .i_rst_n          (rst_n),
+      .i_flush          (i_flush),
+      .i_abort          (i_abort),
+      .i_desc_res_valid (i_desc_res_valid),
+      .i_desc_res       (i_desc_res),
+      .i_grid_done_valid(i_grid_done_valid),
+      .i_grid_done      (i_grid_done),
+      .i_job_done_valid (i_job_done_valid),
+      .i_job_done       (i_job_done),
+      .i_zero_valid     (zero_valid),
+      .i_zero           (zero),
+      .i_start_valid    (start_valid),
+      .i_start          (start),
+      .i_start_ready    (i_job_start_ready),
+      .i_play_valid     (play_valid),
+      .i_play           (play),
+      .i_play_ready     (i_play_ready),
+      .i_flush_r        (u_dut.flush_r),
+      .i_state          (u_dut.state_r),
+      .i_note           (u_dut.note_r),
+      .i_sym_t          (u_dut.sym_t_r),
+      .i_create         (u_dut.create),
+      .i_new_sym        (u_dut.new_sym),
+      .i_create_car     (u_dut.rec_r.car),
+      .o_normal         (normal),
+      .o_handable       (handable),
+      .o_taken          (taken),
+      .o_accept         (accept),
+      .o_job_t          (job_t),
+      .o_job_stream     (job_stream),
+      .o_pend           (pend),
+      .o_started        (started),
+      .o_running        (running),
+      .o_ticket         (ticket),
+      .o_create_cnt     (create_cnt),
+      .o_hand_cnt       (hand_cnt),
+      .o_held           (held),
+      .o_holder         (holder)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      flush_d    <= 1'b0;
-      pend       <= '0;
-      started    <= '0;
-      running    <= '0;
-      create_cnt <= '0;
-      hand_cnt   <= '0;
+      flush_d <= 1'b0;
     end else begin
       flush_d <= i_flush;
-      for (int job = 0; job < N_JOB; job++) begin
-        if (created[job]) begin
-          pend[job]    <= 1'b1;
-          started[job] <= 1'b0;
-        end
-        if (accept && (play_id == JOB_W'(job))) begin
-          pend[job] <= 1'b0;
-        end
-        if (u_dut.flush_r) begin
-          pend[job] <= 1'b0;
-        end
-        if (taken && (start.id == JOB_W'(job))) begin
-          started[job] <= 1'b1;
-          running[job] <= 1'b1;
-        end
-        if (i_job_done_valid && (i_job_done == JOB_W'(job))) begin
-          running[job] <= 1'b0;
-        end
-      end
-      if (u_dut.flush_r) begin
-        create_cnt <= '0;
-        hand_cnt   <= '0;
-      end else begin
-        if (u_dut.create) begin
-          create_cnt[u_dut.rec_r.car] <= create_cnt[u_dut.rec_r.car] + 1'b1;
-        end
-        if (accept) begin
-          hand_cnt[play_id.stream] <= hand_cnt[play_id.stream] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int job = 0; job < N_JOB; job++) begin
-      if (created[job]) begin
-        ticket[job] <= create_cnt[(job/N_SEQ)%N_CAR];
-      end
-    end
-  end
-
-  // GRID SLOTS
-  // Slot s is held from the grid_done of a job of stream s until the job's
-  // start is taken, its zero notice goes out, its descriptor fails, its
-  // carrier aborts, a flush, or the job leaves the table. tba_dma releases a
-  // slot on fewer events than these, so the model allows more behaviour.
-  logic    [N_STREAM-1:0]   held;
-  job_id_t [N_STREAM-1:0]   holder;
-  logic    [N_STREAM-1:0]   release_now;
-
-  always_comb begin
-    for (int stream = 0; stream < N_STREAM; stream++) begin
-      job_id_t id;
-      logic    desc_fail;
-      id = holder[stream];
-      desc_fail = i_desc_res_valid && !i_desc_res.ok &&
-          ({i_desc_res.car, i_desc_res.seq} == sym_of(id));
-      release_now[stream] = (taken && (start.id == id)) || (zero_valid && (zero.id == id))
-          || desc_fail || i_abort[id.stream[0]] || i_flush || (state[id] == ST_FREE);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      held <= '0;
-    end else begin
-      for (int stream = 0; stream < N_STREAM; stream++) begin
-        if (release_now[stream]) begin
-          held[stream] <= 1'b0;
-        end
-      end
-      if (i_grid_done_valid) begin
-        held[i_grid_done.stream]   <= 1'b1;
-        holder[i_grid_done.stream] <= i_grid_done;
-      end
     end
   end
 

@@ -1,4 +1,5 @@
 -f rtl/tba_sim.f
+dv/unit/sched/tba_sched_handoff_model.sv
 dv/unit/sched/tba_sched_handoff_sva.sv
 +incdir+dv/top
 dv/top/tba_tb_if.sv

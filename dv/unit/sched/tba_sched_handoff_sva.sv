@@ -20,6 +20,8 @@ module tba_sched_handoff_sva
     input logic                         i_start_valid,
     input ifft_job_t                    i_start,
     input logic                         i_start_ready,
+    input logic                         i_job_done_valid,
+    input job_id_t                      i_job_done,
     input logic                         i_play_valid,
     input play_t                        i_play,
     input logic                         i_play_ready,
@@ -54,9 +56,7 @@ module tba_sched_handoff_sva
   localparam int unsigned TICKET_W = SEQ_W + 1;  // counts up to N_SEQ jobs apart
 
   // Job states of tba_sched by value
-  localparam logic [2:0] ST_FREE = 3'd0;
   localparam logic [2:0] ST_WAIT = 3'd1;
-  localparam logic [2:0] ST_RUN = 3'd2;
   localparam logic [2:0] ST_DONE = 3'd3;
   localparam logic [2:0] ST_ZERO = 3'd4;
 
@@ -70,130 +70,79 @@ module tba_sched_handoff_sva
     return {id.stream[0], id.seq};
   endfunction
 
-  // JOB TABLE VIEW
-  logic    [N_JOB-1:0]               normal;  // wait, run, done or zero
-  logic    [N_JOB-1:0]               handable;
-  logic    [N_JOB-1:0]               created;
-  logic                              taken;
-  logic                              accept;
-  job_id_t                           play_id;
-  cyc_t    [N_JOB-1:0]               job_t;
-  logic    [N_JOB-1:0][STREAM_W-1:0] job_stream;
+  // JOB TABLE VIEW AND BOOKKEEPING
+  logic    [   N_JOB-1:0]               normal;  // wait, run, done or zero
+  logic    [   N_JOB-1:0]               handable;
+  logic                                 taken;
+  logic                                 accept;
+  job_id_t                              play_id;
+  cyc_t    [   N_JOB-1:0]               job_t;
+  logic    [   N_JOB-1:0][STREAM_W-1:0] job_stream;
+  logic    [   N_JOB-1:0]               pend;  // created, not yet handed off or flushed
+  logic    [   N_JOB-1:0]               started;  // start taken since creation
+  ticket_t [   N_JOB-1:0]               ticket;
+  ticket_t [   N_CAR-1:0]               create_cnt;
+  ticket_t [N_STREAM-1:0]               hand_cnt;
+  logic    [N_STREAM-1:0]               held;
+  job_id_t [N_STREAM-1:0]               holder;
 
-  assign taken   = i_start_valid && i_start_ready;
-  assign accept  = i_play_valid && i_play_ready;
   assign play_id = i_play.id;
 
-  always_comb begin
-    for (int job = 0; job < N_JOB; job++) begin
-      job_id_t id;
-      id = JOB_W'(job);
-      normal[job] = (i_state[job] == ST_WAIT) || (i_state[job] == ST_RUN)
-          || (i_state[job] == ST_DONE) || (i_state[job] == ST_ZERO);
-      handable[job] = (i_state[job] == ST_DONE) || ((i_state[job] == ST_ZERO) && !i_note[job]);
-      created[job] = i_create && (i_new_sym == sym_of(id));
-      job_t[job] = i_sym_t[sym_of(id)];
-      job_stream[job] = id.stream;
-    end
-  end
+  tba_sched_handoff_model #(
+      .N_JOB   (N_JOB),
+      .JOB_W   (JOB_W),
+      .N_SYM   (N_SYM),
+      .SYM_W   (SYM_W),
+      .TICKET_W(TICKET_W)
+  ) u_model (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush_in),
+      .i_abort          (i_abort_in),
+      .i_desc_res_valid (i_desc_res_valid),
+      .i_desc_res       (i_desc_res),
+      .i_grid_done_valid(i_grid_done_valid),
+      .i_grid_done      (i_grid_done),
+      .i_job_done_valid (i_job_done_valid),
+      .i_job_done       (i_job_done),
+      .i_zero_valid     (i_zero_valid),
+      .i_zero           (i_zero),
+      .i_start_valid    (i_start_valid),
+      .i_start          (i_start),
+      .i_start_ready    (i_start_ready),
+      .i_play_valid     (i_play_valid),
+      .i_play           (i_play),
+      .i_play_ready     (i_play_ready),
+      .i_flush_r        (i_flush_r),
+      .i_state          (i_state),
+      .i_note           (i_note),
+      .i_sym_t          (i_sym_t),
+      .i_create         (i_create),
+      .i_new_sym        (i_new_sym),
+      .i_create_car     (i_create_car),
+      .o_normal         (normal),
+      .o_handable       (handable),
+      .o_taken          (taken),
+      .o_accept         (accept),
+      .o_job_t          (job_t),
+      .o_job_stream     (job_stream),
+      .o_pend           (pend),
+      .o_started        (started),
+      .o_running        (),
+      .o_ticket         (ticket),
+      .o_create_cnt     (create_cnt),
+      .o_hand_cnt       (hand_cnt),
+      .o_held           (held),
+      .o_holder         (holder)
+  );
 
-  // BOOKKEEPING
-  // A created job draws a ticket from its carrier's count, and the hand-off
-  // of a stream must carry that stream's next ticket.
-  logic       [   N_JOB-1:0] pend;  // created, not yet handed off or flushed
-  logic       [   N_JOB-1:0] started;  // start taken since creation
-  ticket_t    [   N_JOB-1:0] ticket;
-  page_list_t [   N_JOB-1:0] start_pages;  // pages given at the job's start
-  ticket_t    [   N_CAR-1:0] create_cnt;
-  ticket_t    [N_STREAM-1:0] hand_cnt;
+  // PAGES AT START
+  // The prover watches one free job, while simulation records every job.
+  page_list_t [N_JOB-1:0] start_pages;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend       <= '0;
-      started    <= '0;
-      create_cnt <= '0;
-      hand_cnt   <= '0;
-    end else begin
-      for (int job = 0; job < N_JOB; job++) begin
-        if (created[job]) begin
-          pend[job]    <= 1'b1;
-          started[job] <= 1'b0;
-        end
-        if (accept && (play_id == JOB_W'(job))) begin
-          pend[job] <= 1'b0;
-        end
-        if (i_flush_r) begin
-          pend[job] <= 1'b0;
-        end
-        if (taken && (i_start.id == JOB_W'(job))) begin
-          started[job] <= 1'b1;
-        end
-      end
-
-      if (i_flush_r) begin
-        create_cnt <= '0;
-        hand_cnt   <= '0;
-      end else begin
-        if (i_create) begin
-          create_cnt[i_create_car] <= create_cnt[i_create_car] + 1'b1;
-        end
-        if (accept) begin
-          hand_cnt[play_id.stream] <= hand_cnt[play_id.stream] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Tickets and page records are read only for created and started jobs
-  always_ff @(posedge i_clk) begin
-    for (int job = 0; job < N_JOB; job++) begin
-      if (created[job]) begin
-        ticket[job] <= create_cnt[(job/N_SEQ)%N_CAR];
-      end
-    end
     if (i_issue) begin
       start_pages[i_head] <= i_pages_staged;
-    end
-  end
-
-  // GRID SLOTS
-  // Slot s is held from the grid_done of a job of stream s until that job's
-  // start is taken, its zero notice goes out, its descriptor fails, its
-  // carrier aborts, a flush, or the job leaves the table.
-  logic    [N_STREAM-1:0] held;
-  job_id_t [N_STREAM-1:0] holder;
-  logic    [N_STREAM-1:0] release_now;
-
-  always_comb begin
-    for (int stream = 0; stream < N_STREAM; stream++) begin
-      job_id_t id;
-      logic    desc_fail;
-      id = holder[stream];
-      desc_fail = i_desc_res_valid && !i_desc_res.ok &&
-          ({i_desc_res.car, i_desc_res.seq} == sym_of(id));
-      release_now[stream] = (taken && (i_start.id == id)) || (i_zero_valid && (i_zero.id == id))
-          || desc_fail || i_abort_in[id.stream[0]] || i_flush_in || (i_state[id] == ST_FREE);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held <= '0;
-    end else begin
-      for (int stream = 0; stream < N_STREAM; stream++) begin
-        if (release_now[stream]) begin
-          held[stream] <= 1'b0;
-        end
-      end
-      if (i_grid_done_valid) begin
-        held[i_grid_done.stream] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_grid_done_valid) begin
-      holder[i_grid_done.stream] <= i_grid_done;
     end
   end
 
@@ -322,6 +271,8 @@ bind tba_sched tba_sched_handoff_sva u_handoff_sva (
     .i_start_valid      (o_job_start_valid),
     .i_start            (o_job_start),
     .i_start_ready      (i_job_start_ready),
+    .i_job_done_valid   (i_job_done_valid),
+    .i_job_done         (i_job_done),
     .i_play_valid       (o_play_valid),
     .i_play             (o_play),
     .i_play_ready       (i_play_ready),
