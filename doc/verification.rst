@@ -596,14 +596,18 @@ because the environment never reports a grid for a finished job.
 Every property of the hand-off proof also runs as concurrent SVA in
 simulation. The checker ``tba_sched_handoff_sva`` (in ``dv/unit/sched``) is
 bound to the module ``tba_sched``, so the unit testbench and the top-level
-testbench both carry it. It keeps the harness's bookkeeping as its own state,
-reset with the scheduler: a pending and a started bit and a ticket per job,
-the creation count per carrier and the hand-off count per stream, the slot
-model of the grid reports, and the pages given at each job's start. The
-harness watches one freely chosen job for its pages, whereas the checker
-keeps the pages of all 32. Its assertions are disabled in reset and take the harness's
-names with ``a_`` for ``p_``. The induction lemmas (``h_*``) are not carried
-over.
+testbench both carry it. The harness and the checker instantiate the same
+bookkeeping model, ``tba_sched_handoff_model`` (also in ``dv/unit/sched``,
+and read by the proof from there). It is reset with the scheduler and holds
+a pending, a started and a running bit and a ticket per job, the creation
+count per carrier and the hand-off count per stream, and the slot model of
+the grid reports. Its outputs are the state the properties read, so the
+proof keeps its immediate assertions and the checker its concurrent ones.
+Only the proof reads the running bits. The page record is
+kept outside the model. The harness watches one freely chosen job for its
+pages, whereas the checker keeps the pages of all 32. The checker's
+assertions are disabled in reset and take the harness's names with ``a_``
+for ``p_``. The induction lemmas (``h_*``) are not carried over.
 
 .. list-table::
    :header-rows: 1
