@@ -33,27 +33,26 @@ Whole design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The whole-design figures below were measured on the release RTL, that is
-the merge "Merge the window rule: both windows of a symbol from its own
-table, so a table change at a frame start keeps the overlap weights summing
-to one", which also holds the earlier merge of the relock drain. Later
-commits of the release change documents only.
+the merge "Merge the grid store fix: a job queued at a relock flush is kept,
+so every started job gets its done and the flush ends", which also holds the
+relock drain, the flush status output and the window rule. Later commits of
+the release change the testbench, the proofs and documents only.
 
 =====================================  =====================================
 Figure                                 Value
 =====================================  =====================================
-Cells                                  276,938
+Cells                                  278,515
 Flip-flops                             71,102
-Area (cells and macros)                96,513 um2
-Setup slack, synthesis estimate, WC    +1 ps
+Area (cells and macros)                96,653 um2
+Setup slack, synthesis estimate, WC    +4 ps
 Clock relaxed by synthesis             no
-Run time (2 threads)                   2 min 18 s
 =====================================  =====================================
 
-The estimate meets the 2,034 ps clock at 491.52 MHz, with 1 ps to spare.
+The estimate meets the 2,034 ps clock at 491.52 MHz, with 4 ps to spare.
 The latest path runs inside the second CFR stage, from ``can_q2_r`` to
-``p_qi3_r``. Before the two RTL changes of this release the design was
-282,010 cells with +8 ps, on a path of the same form in the first stage.
-The synthesis of ``tba_top`` behind ``make equiv-synth-tba_top`` and the
+``p_qi3_r``. Before the RTL changes of this release the design was 282,010
+cells with +8 ps, on a path of the same form in the first stage. The
+synthesis of ``tba_top`` behind ``make equiv-synth-tba_top`` and the
 gate-level targets gave the same cells, flip-flops and slack.
 
 Storage is the designed bits of every memory array plus every flip-flop.
@@ -175,23 +174,21 @@ RTL with ``make equiv-synth-tba_top NPROC=2``.
 Item                                 Result
 ===================================  ==============================================
 Verdict                              equal (exit 0, certificate checked)
-Netlist                              276,938 cells and 118 macros
+Netlist                              278,515 cells and 118 macros
 Compared                             445 output ports and 8,337 macro pins
 Registers                            matched freely, 71,102 in the netlist
 x of the RTL                         may take any value
-Run time                             14 min 41 s (3 min 18 s synthesis,
-                                     11 min 22 s check on 2 threads)
-Peak memory of the check             10.1 GB
+Run time                             26 min (4 min synthesis, 22 min check on
+                                     2 threads, machine heavily loaded)
+Peak memory of the check             10.0 GB
 ===================================  ==============================================
 
-The findings of the reference name x at constants with unknown bits, at
-indices that can pass the end of an array, and at the two head outputs of
-the CP unit's symbol queue (``o_head_sym`` and ``o_head_playable``), the
-same four as before this release. The same target also passed on the RTL
-before the two changes of this release (282,010 cells), in 10 min 49 s with
-the check on all 8 threads of the machine. The check now takes as many
-threads as ``NPROC``. All run times in these notes were taken
-on a shared machine under load.
+The x of the RTL come from constants with unknown bits, indices that can
+pass the end of an array and the two head outputs of the CP unit's symbol
+queue (``o_head_sym`` and ``o_head_playable``), as the reference's findings
+named them on the RTL before this release, where the same target also
+passed (282,010 cells). The check takes as many threads as ``NPROC``. All
+run times in these notes were taken on a shared machine under load.
 
 The shared half-band kernel of ``tba_duc`` replaced two copies of the same
 structure. The synthesized netlists of the old and the new ``tba_duc`` are the
