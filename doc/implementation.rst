@@ -220,9 +220,9 @@ without which it did not compile.
 ====================  ======  =========================================  ===========
 Target                Result  Figures                                    Run time
 ====================  ======  =========================================  ===========
-``make gatesim``      pass    13 control outputs known over 2,024        29 s
+``make gatesim``      pass    13 control outputs known over 2,024        22 s
                               cycles, 160 data bits unknown at the end
-``make gatesim-top``  pass    600,656 cycles, all scoreboard and         17 min 19 s
+``make gatesim-top``  pass    600,656 cycles, all scoreboard and         36 min
                               counter checks met, 0 sample errors
 ====================  ======  =========================================  ===========
 
