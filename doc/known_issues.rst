@@ -11,12 +11,17 @@ reason.
 
    * - Item
      - Reason
-   * - CI wall time above half an hour
-     - ``make ci`` (``.ci/run``) took 41.5 minutes on 8 cores before its
-       coverage step, against the aim of 30. The two simulators, the proofs
-       and the mutants already run side by side. The long pole is the
-       thirteen frame-long top-level runs (5.2 to 5.5 million cycles each)
-       in the instrumented Verilator model, 9 to 12 minutes each.
+   * - CI wall time at the half-hour aim
+     - The last full ``make ci`` (``.ci/run`` on a clean clone with an empty
+       HOME) took 31.6 minutes on 8 cores, against the aim of 30, while the
+       20-frame timing runs and the gate-level top-level run of the release
+       shared the machine for most of it. The runner now starts each
+       testbench's runs as soon as its own model is built, and the page census
+       assertion runs in linear time, which brought a frame-long Verilator
+       run from 9 to 12 minutes down to about 6. A run on an otherwise idle
+       machine was not made, so the aim is not shown to be met. Fifteen
+       frame-long top-level runs in the instrumented Verilator model remain
+       the long pole.
    * - Accuracy at low signal level
      - The error floor of the chain is about -78.5 dBFS. The 60 dB target
        holds at the tested levels (about -8 dBFS rms), but below about
