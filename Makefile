@@ -11,6 +11,13 @@ MODEL_LIST  := rtl/tba_models.f
 TOP         := tba_top
 VLT_WAIVERS := rtl/lint/verilator.vlt
 
+# The downlink block and the receive block are linted, elaborated and
+# synthesized apart, each from its own file list.
+RX_TOP      := tba_rx_top
+RX_RTL_LIST := rtl/tba_rx.f
+BLOCKS      := $(TOP) $(RX_TOP)
+list_of      = $(if $(filter $(RX_TOP),$(1)),$(RX_RTL_LIST),$(RTL_LIST))
+
 .PHONY: all ci timing20 lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
         coverage formal synth pnr mutants clean
 
@@ -20,26 +27,31 @@ all: lint elab test
 # two simulators, the proofs and the mutants, and coverage reads the second
 # simulator's data once it is done.
 ci:
-	$(MAKE) --no-print-directory -j3 lint-verilator lint-slang elab
+	$(MAKE) --no-print-directory -j6 lint-verilator lint-slang elab
 	$(MAKE) --no-print-directory -j5 test-model test-sim test-verilator formal mutants
 	$(MAKE) --no-print-directory coverage
 
 # LINT
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	verilator --lint-only -Wall --top-module $(TOP) $(VLT_WAIVERS) -f $(MODEL_LIST) -f $(RTL_LIST)
+lint-verilator: $(addprefix lint-verilator-,$(BLOCKS))
+lint-slang: $(addprefix lint-slang-,$(BLOCKS))
 
-lint-slang:
-	slang --top $(TOP) -Werror --error-limit 0 \
-	    -f $(MODEL_LIST) -f $(RTL_LIST)
+lint-verilator-%:
+	verilator --lint-only -Wall --top-module $* $(VLT_WAIVERS) -f $(MODEL_LIST) -f $(call list_of,$*)
+
+lint-slang-%:
+	slang --top $* -Werror --error-limit 0 \
+	    -f $(MODEL_LIST) -f $(call list_of,$*)
 
 # ELABORATION BY SYNTHESIS
-elab:
+elab: $(addprefix elab-,$(BLOCKS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(SYN_LINT) --top $(TOP) $(addprefix --ours ,$(shell cat $(MODEL_LIST))) -f $(RTL_LIST) \
-	    > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
-	@tail -n 5 $(BUILD)/elab/elab.log
+	$(SYN_LINT) --top $* $(addprefix --ours ,$(shell cat $(MODEL_LIST))) -f $(call list_of,$*) \
+	    > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
+	@tail -n 5 $(BUILD)/elab/$*.log
 
 # TESTS
 test: test-model test-sim test-verilator
@@ -59,7 +71,7 @@ test-verilator:
 	    --timeout 2400 $(TESTS)
 
 test-model:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model dv/rxmodel dv/unit/ddc
 
 # 20-FRAME TIMING (two runs of about 98 million cycles and two relock runs, before a release)
 timing20:
@@ -104,18 +116,23 @@ SYN_LIBS := $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.
               asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib) \
             $(foreach m,$(ASAP7_MACROS),$(ASAP7_LIB)/$(m).lib)
 SYN_SDC  := syn/tba.sdc
-SYN_TOP  := $(TOP)
-SYN_LIST := $(RTL_LIST)
-SYN_OUT  := $(BUILD)/synth
 
-synth:
+# Each block is synthesized alone and its storage counted against 1.1 Mbit:
+# the requirements' limit for the downlink block, and the receive block's own
+# budget.
+synth: $(addprefix synth-block-,$(BLOCKS))
+
+synth-block-%: SYN_TOP = $*
+synth-block-%: SYN_LIST = $(call list_of,$*)
+synth-block-%: SYN_OUT = $(BUILD)/synth/$*
+synth-block-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_OUT)
 	$(SYN_RUN) > $(SYN_OUT)/synth.log 2>&1 || { tail -n 30 $(SYN_OUT)/synth.log; exit 1; }
 	@$(SYN_SUMMARY)
-	verilator --json-only --top-module $(TOP) -Mdir $(SYN_OUT)/tree -f $(MODEL_LIST) -f $(RTL_LIST)
-	$(PYTHON) scripts/storage_report.py --tree $(SYN_OUT)/tree/V$(TOP).tree.json \
-	    --cells $(SYN_OUT)/cells.txt --top $(TOP) --limit 1100000 | tee $(SYN_OUT)/storage.txt
+	verilator --json-only --top-module $* -Mdir $(SYN_OUT)/tree -f $(MODEL_LIST) -f $(SYN_LIST)
+	$(PYTHON) scripts/storage_report.py --tree $(SYN_OUT)/tree/V$*.tree.json \
+	    --cells $(SYN_OUT)/cells.txt --top $* --limit 1100000 | tee $(SYN_OUT)/storage.txt
 
 # IMPLEMENTATION (unit synthesis, layout, equivalence, gate-level tests; rules in tools/flow.mk)
 $(eval $(FLOW_RULES))

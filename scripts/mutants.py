@@ -43,7 +43,7 @@ OPERATORS = [
 # A non-blocking assignment is no comparison
 ASSIGNMENT = re.compile(r"^\s*[A-Za-z_][\w.\[\]:+\-' ]*?\s*<=\s")
 
-CONTROL_UNITS = {"regs", "timer", "dma", "sched"}
+CONTROL_UNITS = {"regs", "timer", "dma", "sched", "rx_regs", "rx_timer", "rxdma", "rxsched"}
 CONTROL_WORDS = re.compile(r"valid|ready|state|count|busy|free|start|done|flush|lock|"
                            r"deadline|head|tail|ptr|phase|slot|seq|gate|sof|req|pending")
 SKIP = re.compile(r"^\s*(//|assert|a_\w+\s*:|`|import|localparam|parameter|module|input|"
@@ -51,7 +51,7 @@ SKIP = re.compile(r"^\s*(//|assert|a_\w+\s*:|`|import|localparam|parameter|modul
 
 
 def unit_of(path):
-    match = re.match(r"tba_([a-z]+)", path.name)
+    match = re.match(r"tba_(rx_[a-z]+|[a-z]+)", path.name)
     return match.group(1) if match else None
 
 
@@ -60,7 +60,7 @@ def candidates():
     lines = []
     for path in sorted((ROOT / "rtl").glob("tba_*.sv")):
         unit = unit_of(path)
-        if unit in (None, "pkg", "top", "ram", "delay", "pool"):
+        if unit in (None, "pkg", "top", "ram", "delay", "pool", "rx_pkg", "rx_top"):
             continue
         in_assert = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -92,9 +92,10 @@ def draw(count, seed, tests_by_unit, kind_only=None, unit_only=None):
     """Draw with shuf from a fixed random source, half control and half data lines.
 
     With kind_only every row is drawn from that class of lines, and with
-    unit_only from that unit's lines.
+    unit_only from the lines of those units (a comma-separated list).
     """
-    pool = [c for c in candidates() if not unit_only or c[3] == unit_only]
+    units = set(unit_only.split(",")) if unit_only else None
+    pool = [c for c in candidates() if not units or c[3] in units]
     source = ROOT / "build" / "mutants" / "random_source.bin"
     source.parent.mkdir(parents=True, exist_ok=True)
     block = hashlib.sha256(str(seed).encode()).digest()
@@ -373,7 +374,8 @@ def main():
                           help="draw only this class of lines, as for the replacement of a "
                                "row that left")
     draw_cmd.add_argument("--unit", default=None,
-                          help="draw only lines of this unit (timer, cpw, ...)")
+                          help="draw only lines of these units (timer, cpw, rx_timer, ...), "
+                               "comma-separated")
     draw_cmd.add_argument("--test", action="append", default=[],
                           help="unit=dv/unit/x/tb_y.f[:run]")
     check_cmd = sub.add_parser("check")

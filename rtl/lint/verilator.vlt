@@ -2,6 +2,7 @@
 
 // Package constants and register offsets serve several units and the C header
 lint_off -rule UNUSEDPARAM -file "*rtl/tba_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/tba_rx_pkg.sv"
 
 // Macro simulation models keep the macro's own port names
 lint_off -rule DECLFILENAME -file "*rtl/models/*"

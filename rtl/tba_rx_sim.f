@@ -1,0 +1,2 @@
+-f rtl/tba_models.f
+-f rtl/tba_rx.f
