@@ -1,9 +1,13 @@
 #!/usr/bin/env python3
-"""Design the two half-band interpolators of tba_duc and print their integer coefficients.
+"""Design the half-band filters of tba_duc and tba_ddc and print their integer coefficients.
 
-The RTL holds the printed lists as hand-written constants. The script also checks that
-scipy.signal.resample_poly with the same coefficients matches the polyphase form.
+The RTL holds the printed lists as hand-written constants. For the interpolators the script
+also checks that scipy.signal.resample_poly with the same coefficients matches the polyphase
+form. With --ddc it prints the decimator sets of tba_ddc instead.
 """
+import argparse
+import itertools
+
 import numpy as np
 from scipy import signal
 
@@ -61,7 +65,114 @@ def polyphase(x, taps):
     return out
 
 
+# DECIMATORS
+# The down-converter reuses the interpolators' designs, but its gain at DC must be exactly
+# one, so the odd taps are quantized with their sum held at 2**(COEF_BITS - 1).
+DDC_PASSBAND = 9e6
+DDC_FS = 4 * FS0
+DDC_STAGES = (  # name, pairs, input rate, first frequency that folds into the passband
+    ("h1", 3, DDC_FS, DDC_FS / 2 - DDC_PASSBAND),
+    ("h2", 6, DDC_FS / 2, DDC_FS / 4 - DDC_PASSBAND),
+)
+DDC_NUDGE = 3  # largest change of one pair from its rounded value
+DDC_GRID = 1 << 14
+
+
+def decimator_list(pairs):
+    """Full list over 2**(COEF_BITS + 1) from the odd-phase integers, outer pair first."""
+    return full_list(np.asarray(pairs, dtype=np.int64))
+
+
+def decimator_figures(taps, fs, stopband, passband=DDC_PASSBAND, grid=DDC_GRID):
+    """Passband ripple (dB peak-to-peak) and attenuation of the folding band (dB) of h = taps / scale."""
+    h = np.asarray(taps, dtype=float) / 2.0 ** (COEF_BITS + 1)
+    freq = np.linspace(0.0, fs / 2, grid)
+    _, resp = signal.freqz(h, worN=freq, fs=fs)
+    mag = 20 * np.log10(np.abs(resp) + 1e-300)
+    ripple = mag[freq <= passband].max() - mag[freq <= passband].min()
+    atten = -mag[freq >= stopband].max()
+    return ripple, atten
+
+
+def chain_figures(taps1, taps2, passband=DDC_PASSBAND, grid=DDC_GRID):
+    """Ripple of the cascade over the passband and its worst alias into the passband at 30.72 Msps.
+
+    Every ADC frequency f + k 30.72 MHz (k = 1, 2, 3) folds onto f in the output, so the alias
+    figure is the cascade's gain there, over |f| up to the passband edge."""
+    h1 = np.asarray(taps1, dtype=float) / 2.0 ** (COEF_BITS + 1)
+    h2 = np.asarray(taps2, dtype=float) / 2.0 ** (COEF_BITS + 1)
+
+    def cascade(freq):
+        _, r1 = signal.freqz(h1, worN=freq, fs=DDC_FS)
+        _, r2 = signal.freqz(h2, worN=freq, fs=DDC_FS / 2)
+        return np.abs(r1 * r2)
+
+    band = np.linspace(-passband, passband, grid)
+    gain = 20 * np.log10(cascade(band))
+    ripple = gain.max() - gain.min()
+    alias = min(-20 * np.log10(cascade(band + k * FS0).max()) for k in (1, 2, 3))
+    return ripple, alias
+
+
+def ddc_quantize(pairs, fs, stopband):
+    """Odd-phase integers that sum to 2**(COEF_BITS - 1), outer pair first.
+
+    Each pair moves at most DDC_NUDGE from its rounded value. Of the sets with the exact sum the
+    one with the most folding-band attenuation is kept, the smaller ripple breaking a tie."""
+    rounded = quantize(halfband(pairs, DDC_PASSBAND, fs))
+    need = 2 ** (COEF_BITS - 1) - int(rounded.sum())
+    best = None
+    for nudge in itertools.product(range(-DDC_NUDGE, DDC_NUDGE + 1), repeat=pairs):
+        if sum(nudge) != need:
+            continue
+        trial = rounded + np.array(nudge, dtype=np.int64)
+        ripple, atten = decimator_figures(decimator_list(trial), fs, stopband, grid=1 << 11)
+        key = (round(atten, 6), -round(ripple, 6))
+        if best is None or key > best[0]:
+            best = (key, trial)
+    return best[1]
+
+
+def ddc_sets():
+    """The decimator lists of tba_ddc as {name: (odd-phase pairs, full list)}."""
+    sets = {}
+    for name, pairs, fs, stopband in DDC_STAGES:
+        odd = ddc_quantize(pairs, fs, stopband)
+        sets[name] = (odd, decimator_list(odd))
+    return sets
+
+
+def ddc_main():
+    sets = ddc_sets()
+    for name, pairs, fs, stopband in DDC_STAGES:
+        odd, taps = sets[name]
+        ripple, atten = decimator_figures(taps, fs, stopband)
+        print(f"{name}: {len(taps)} taps at {fs / 1e6:.2f} Msps, scale 2**{COEF_BITS + 1}, "
+              f"sum {taps.sum()}")
+        print(f"  list   {taps.tolist()}")
+        print(f"  odd-phase pairs (outer first) {odd.tolist()}")
+        print(f"  passband ripple {ripple:.5f} dB peak-to-peak to {DDC_PASSBAND / 1e6:.2f} MHz")
+        print(f"  folding band attenuation {atten:.2f} dB from {stopband / 1e6:.2f} MHz")
+    ripple, alias = chain_figures(sets["h1"][1], sets["h2"][1])
+    print(f"chain: passband ripple {ripple:.5f} dB peak-to-peak over +-{DDC_PASSBAND / 1e6:.0f} MHz,"
+          f" worst alias into it {alias:.2f} dB down")
+
+    rng = np.random.default_rng(1)
+    x = rng.standard_normal(400) + 1j * rng.standard_normal(400)
+    h1 = sets["h1"][1] / 2.0 ** (COEF_BITS + 1)
+    h2 = sets["h2"][1] / 2.0 ** (COEF_BITS + 1)
+    ref = signal.resample_poly(signal.resample_poly(x, 1, 2, window=h1), 1, 2, window=h2)
+    own = np.convolve(np.convolve(x, h1)[5::2][:200], h2)[11::2][:100]
+    print("resample_poly against centred convolution, max difference", np.abs(ref - own).max())
+
+
 def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--ddc", action="store_true", help="print the decimator sets of tba_ddc")
+    if parser.parse_args().ddc:
+        ddc_main()
+        return
+
     hb1 = quantize(halfband(6, 9e6, 2 * FS0))
     hb2 = quantize(halfband(3, 9e6, 4 * FS0))
     taps1 = full_list(hb1)
