@@ -11,7 +11,7 @@ package tba_rx_pkg;
   localparam int unsigned RX_ADVANCE_MAX = FRAME_CYC - 8192;  // first frame starts 8,192 cycles or more after the lock
   localparam int unsigned FFT_ADV_W = 7;
   localparam int unsigned RX_FLUSH_DRAIN = 1024;  // cycles of a relock before the next pulse can lock
-  localparam logic [10:0] RX_FFT_SHIFT_DEFAULT = 11'h2AD;
+  localparam logic [10:0] RX_FFT_SHIFT_DEFAULT = 11'h352;
 
   // RECEIVE POOL
   localparam int unsigned RX_N_PAGE = 112;

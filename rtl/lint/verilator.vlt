@@ -4,6 +4,9 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/tba_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tba_rx_pkg.sv"
 
+// The stream helpers take a whole stream number and return one field of it
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tba_rx_pkg.sv" -match "*'s'*"
+
 // Macro simulation models keep the macro's own port names
 lint_off -rule DECLFILENAME -file "*rtl/models/*"
 

@@ -1,6 +1,7 @@
 rtl/tba_pkg.sv
 rtl/tba_regs_pkg.sv
 rtl/tba_regs_axil.sv
+rtl/tba_cnt_bank.sv
 rtl/tba_regs_cnt.sv
 rtl/tba_regs_tbl.sv
 rtl/tba_regs.sv
