@@ -47,5 +47,6 @@ rtl/tba_mix.sv
 rtl/tba_cfr_cordic.sv
 rtl/tba_cfr_stage.sv
 rtl/tba_cfr.sv
+rtl/tba_meter.sv
 rtl/tba_dac.sv
 rtl/tba_top.sv

@@ -17,33 +17,9 @@ module tba_dac
     output evt_t                        o_evt
 );
 
-  localparam int unsigned LOG2_W = 5;
-  localparam int unsigned LOG2_MAX = 16;
-  localparam int unsigned COUNT_W = LOG2_MAX + 1;
-  localparam int unsigned POWER_W = 48;
-  localparam int unsigned MAG_W = 32;
-  localparam int unsigned CLIP_W = 32;
-
   logic [1:0] ant;
 
   assign ant = i_beat.ant;
-
-  // FRAME BANK FIELDS
-  logic [N_ANT-1:0]             seen_r;
-  logic [N_ANT-1:0][LOG2_W-1:0] log2_r;
-  logic [N_ANT-1:0][      15:0] clip_level_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      seen_r       <= '0;
-      log2_r       <= '0;
-      clip_level_r <= '0;
-    end else if (i_beat.valid && i_beat.sof) begin
-      seen_r[ant]       <= 1'b1;
-      log2_r[ant]       <= i_cfg.meter_log2;
-      clip_level_r[ant] <= i_cfg.clip_level;
-    end
-  end
 
   // PORT SLOTS
   // Antennas 0 to 2 wait for antenna 3 of the same sample, and all four leave
@@ -99,127 +75,33 @@ module tba_dac
   assign o_dac_valid = port_valid_r;
   assign o_dac_iq = port_iq_r;
 
-  // METER PIPELINE
-  typedef struct packed {
-    logic       valid;
-    logic [1:0] ant;
-    logic       sof;
-  } tag_t;
-
-  tag_t                    tag1_r;
-  tag_t                    tag2_r;
-  tag_t                    tag3_r;
-  tag_t                    tag4_r;
-  logic signed [     15:0] sample_i1_r;
-  logic signed [     15:0] sample_q1_r;
-  logic        [     16:0] abs_i2_r;
-  logic        [     16:0] abs_q2_r;
-  logic        [     15:0] level2;
-  logic                    clip3_r;
-  logic                    clip4_r;
-  logic        [MAG_W-1:0] square_i2_r;
-  logic        [MAG_W-1:0] square_q2_r;
-  logic        [MAG_W-1:0] square_i3_r;
-  logic        [MAG_W-1:0] square_q3_r;
-  logic        [MAG_W-1:0] mag4_r;
-
-  assign level2 = seen_r[tag2_r.ant] ? clip_level_r[tag2_r.ant] : i_cfg.clip_level;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag1_r <= '0;
-      tag2_r <= '0;
-      tag3_r <= '0;
-      tag4_r <= '0;
-    end else begin
-      tag1_r <= '{valid: i_beat.valid, ant: ant, sof: i_beat.sof};
-      tag2_r <= tag1_r;
-      tag3_r <= tag2_r;
-      tag4_r <= tag3_r;
-    end
-  end
-
+  // METERS
   // The meters see the sample as it leaves the port, zero while no gate is open
-  always_ff @(posedge i_clk) begin
-    sample_i1_r <= i_beat.gate ? i_beat.iq.i : '0;
-    sample_q1_r <= i_beat.gate ? i_beat.iq.q : '0;
-    abs_i2_r <= sample_i1_r[15] ? 17'(-$signed({sample_i1_r[15], sample_i1_r})) : 17'(sample_i1_r);
-    abs_q2_r <= sample_q1_r[15] ? 17'(-$signed({sample_q1_r[15], sample_q1_r})) : 17'(sample_q1_r);
-    clip3_r <= (abs_i2_r >= 17'(level2)) || (abs_q2_r >= 17'(level2));
-    clip4_r <= clip3_r;
-    square_i2_r <= MAG_W'(sample_i1_r * sample_i1_r);
-    square_q2_r <= MAG_W'(sample_q1_r * sample_q1_r);
-    square_i3_r <= square_i2_r;
-    square_q3_r <= square_q2_r;
-    mag4_r <= square_i3_r + square_q3_r;
-  end
+  cplx16_t meter_sample;
+  logic    clip;
 
-  // ACCUMULATORS
-  logic [  N_ANT-1:0][POWER_W-1:0] acc_r;
-  logic [  N_ANT-1:0][COUNT_W-1:0] count_r;
-  logic [  N_ANT-1:0][POWER_W-1:0] power_r;
-  logic [  N_ANT-1:0][  MAG_W-1:0] peak_r;
-  logic [  N_ANT-1:0][ CLIP_W-1:0] clip_r;
-  logic [        1:0]              mant;
-  logic [ LOG2_W-1:0]              log2_sel;
-  logic [COUNT_W-1:0]              last_count;
-  logic                            window_end;
-  logic [  POWER_W:0]              acc_sum;
-  logic                            sat_r;
+  assign meter_sample = i_beat.gate ? i_beat.iq : '0;
 
-  assign mant = tag4_r.ant;
-  assign log2_sel = seen_r[mant] ? log2_r[mant] : i_cfg.meter_log2;
-  assign last_count = (log2_sel >= LOG2_W'(LOG2_MAX)) ? COUNT_W'((1 << LOG2_MAX) - 1)
-                                                      : COUNT_W'((1 << log2_sel) - 1);
-  assign window_end = (tag4_r.sof ? '0 : count_r[mant]) >= last_count;
-  assign acc_sum = (tag4_r.sof ? '0 : {1'b0, acc_r[mant]}) + (POWER_W + 1)'(mag4_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      acc_r   <= '0;
-      count_r <= '0;
-      power_r <= '0;
-      peak_r  <= '0;
-      clip_r  <= '0;
-      sat_r   <= 1'b0;
-    end else begin
-      sat_r <= tag4_r.valid && clip4_r;
-      for (int a = 0; a < N_ANT; a++) begin
-        logic update;
-        update = tag4_r.valid && mant == 2'(a);
-        if (i_meter_clr_peak[a]) begin
-          peak_r[a] <= update ? mag4_r : '0;
-        end else if (update && mag4_r > peak_r[a]) begin
-          peak_r[a] <= mag4_r;
-        end
-        if (i_meter_clr_clip[a]) begin
-          clip_r[a] <= CLIP_W'(update && clip4_r);
-        end else if (update && clip4_r && !(&clip_r[a])) begin
-          clip_r[a] <= clip_r[a] + 1'b1;
-        end
-      end
-      // A frame marker starts a new window, and the unfinished one is dropped
-      if (tag4_r.valid) begin
-        if (window_end) begin
-          power_r[mant] <= acc_sum[POWER_W-1:0];
-          acc_r[mant]   <= '0;
-          count_r[mant] <= '0;
-        end else begin
-          acc_r[mant]   <= acc_sum[POWER_W-1:0];
-          count_r[mant] <= (tag4_r.sof ? '0 : count_r[mant]) + 1'b1;
-        end
-      end
-    end
-  end
+  tba_meter #(
+      .N_CH(N_ANT)
+  ) u_meter (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_beat.valid),
+      .i_ch        (ant),
+      .i_sof       (i_beat.sof),
+      .i_sample    (meter_sample),
+      .i_log2      (i_cfg.meter_log2),
+      .i_clip_level(i_cfg.clip_level),
+      .i_clr_peak  (i_meter_clr_peak),
+      .i_clr_clip  (i_meter_clr_clip),
+      .o_meter     (o_meter),
+      .o_clip      (clip)
+  );
 
   always_comb begin
-    for (int a = 0; a < N_ANT; a++) begin
-      o_meter[a].power = power_r[a];
-      o_meter[a].peak  = peak_r[a];
-      o_meter[a].clip  = clip_r[a];
-    end
     o_evt         = '0;
-    o_evt.sat_dac = sat_r;
+    o_evt.sat_dac = clip;
   end
 
   // ASSERTIONS
@@ -257,15 +139,6 @@ module tba_dac
       stage_gate_r[3]
   )))
   else $error("tba_dac: non-zero sample with every gate closed");
-
-  a_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag4_r.valid |-> !acc_sum[POWER_W])
-  else $error("tba_dac: power accumulator wrapped");
-
-  a_window_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (tag4_r.valid && seen_r[mant]) |-> (tag4_r.sof || count_r[mant] <= last_count))
-  else $error("tba_dac: window count beyond its length");
 `endif
 
 endmodule
