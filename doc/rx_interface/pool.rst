@@ -1,0 +1,354 @@
+Receive pool, windows and job queue
+-----------------------------------
+
+Every uplink window and PRACH capture lives in pages of the receive pool from
+the moment its first sample is written until the packer has read its last
+wanted bin. The pool is an instance of the downlink pool ``tba_pool`` with
+RX_N_PAGE pages of 256 x 32 bits, one single-port macro per page, and two
+ports (RX_POOL_PORT_FFT and RX_POOL_PORT_WIN). ``tba_rxwin`` writes each
+window into pages it takes from ``tba_rxsched``, and ``tba_rxsched`` queues
+the finished windows for the FFT and owns the page allocator, an instance of
+the downlink allocator ``tba_sched_pages`` with one page per take.
+
+A page is owned by one stage at a time, in this order:
+
+1. taken by the window unit (or the PRACH unit), which writes it through
+   RX_POOL_PORT_WIN,
+2. queued in a job in ``tba_rxsched``,
+3. in the job that ``tba_rxfft`` runs, read and written through
+   RX_POOL_PORT_FFT,
+4. in the finished job that ``tba_rxpack`` reads through RX_POOL_PORT_WIN,
+   until the packer frees it.
+
+A window that is dropped and every page held at a flush go back to the
+allocator from the stage that holds them. Because no two stages own one page,
+no two ports meet on a page in a cycle.
+
+Pool (tba_pool)
+~~~~~~~~~~~~~~~
+
+The pool has the parameters N_PAGES (default N_PAGE, 88) and N_PORTS (default
+1). Each port has a write channel (``i_wr_en``, ``i_wr_page``, ``i_wr_addr``,
+``i_wr_data``) and a read channel (``i_rd_en``, ``i_rd_page``, ``i_rd_addr``,
+``o_rd_valid``, ``o_rd_data``), each a packed array of N_PORTS entries.
+Read data of every port comes POOL_RD_LAT = 4 cycles after its request: one
+register stage in front of the macros, the macro, and the read multiplexer
+split over two stages, as in the downlink block. A write is seen by every
+read requested in a later cycle. At most one access (read or write, of any
+port) may name a page in a cycle, and the pool asserts it. The downlink
+instance keeps one port and 88 pages and is unchanged.
+
+Window unit (tba_rxwin)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+==================  ====  ===========  ===========================================================
+Port                Dir   Type         Meaning
+==================  ====  ===========  ===========================================================
+``i_flush``         in    1            flush of a relock, a level
+``i_beat``          in    rx_beat_t    one stream sample from the down-converter
+``i_rec_valid``     in    1            an uplink symbol record in ``i_rec``
+``i_rec``           in    rx_rec_t     carrier, tag, CP type, window start and frame settings
+``o_take``          out   1            the unit takes ``i_page``, only while ``i_page_ready``
+``i_page_ready``    in    1            a page is offered in ``i_page``
+``i_page``          in    7            the offered page
+``o_ret_valid``     out   1            a page goes back in ``o_ret_page``, held until taken
+``o_ret_page``      out   7            the returned page
+``i_ret_ready``     in    1            the scheduler takes the return
+``o_pool_we``       out   1            window write to pool port RX_POOL_PORT_WIN, no back-pressure
+``o_pool_page``     out   7            page of the write
+``o_pool_addr``     out   8            word of the write
+``o_pool_wdata``    out   cplx16_t     the sample
+``o_job_valid``     out   1            a finished window, one per cycle at most
+``o_job``           out   rx_job_t     its job
+``o_busy``          out   1            a window is open, or a page is held or owed
+``o_evt``           out   rx_evt_t     ``overrun`` only
+==================  ====  ===========  ===========================================================
+
+Every output except ``o_take`` is a register. ``o_take`` is ``i_page_ready``
+gated by the unit's registered page request.
+
+Each stream keeps a Ts index. A beat with ``sof`` and ``aligned`` has index
+0, and each later beat of the stream has the next index. The index is valid
+from such a beat until a beat of the stream with ``aligned`` low or a flush.
+Windows open only on valid indices.
+
+Records are taken into a queue of two per carrier and stay there until the
+window has finished on all four streams of the carrier. The oldest record
+that a stream has not yet served opens that stream's window at the beat
+whose index equals ``win_start``. The window then takes 2048 consecutive
+samples of the stream, and sample k goes to page ``pages[k / 256]``, word
+``k mod 256``. A stream has at most one window open. A carrier may have at
+most two records that have not finished on all four streams, and a third
+one is dropped and asserted. The timer issues each record at its symbol's
+start, cp - FFT_ADV samples before the window, so no more than two are ever
+waiting.
+
+A window of 2048 samples has eight parts of 256 samples, one page each. A
+stream asks for the page of its next part 16 samples before the part starts,
+and for part 0 from the first beat that is 1 to 16 samples before
+``win_start``. The unit serves the streams that ask in round-robin order, one
+take per offered page. A record must therefore reach the unit at least 17
+samples before its window starts, which the timer's record at the symbol
+start gives with at least cp - 127 = 17 samples plus the down-converter's
+delay. A stream thus holds the pages of its started parts and at most one
+more, and never a page for a window whose part is further than 16 samples
+away.
+
+When a part starts and its stream has no page, the window is dropped. Its
+pages go back through ``o_ret_*``, one per cycle, ``o_evt.overrun`` is high
+for one cycle, and the stream writes nothing more of this window. At the
+window's end the unit still pushes its job, with ``lost`` = 1 and every page
+field zero, so every record gives exactly one job per stream. A page that
+arrives in the very cycle a part starts is used at once.
+
+Timing: a beat in ``i_beat`` in cycle t is written to the pool by
+``o_pool_we`` in cycle t + 2, and the beat of sample 2047 pushes the job in
+cycle t + 2 as well. Jobs leave in the order their windows finish. A job
+carries ``prach`` = 0, ``sat`` = 0, the stream, the record's tag (``sfn``,
+``subframe``, ``symbol``), ``cp_ext``, ``n_rb``, ``comp``, ``fft_shift`` and
+``last_of_sf``, and its eight pages in part order.
+
+Flush: from the cycle after ``i_flush`` rises, every open window is closed
+without a job, every page it holds and every page taken ahead go back through
+``o_ret_*``, the records are dropped and every index is invalid. A beat in
+the cycle of the rise is ignored, and a window whose last sample came in the
+cycle before still pushes its job, which the scheduler then drops.
+``o_busy`` stays high until the last page has been taken back. From the cycle
+after the rise the unit takes no page and opens no window, and after
+``i_flush`` falls it does so only once a stream has seen a new frame start.
+
+The unit returns a page slot before it reuses it. A slot owing its return
+when its stream needs it again counts as no page and drops the window. With
+returns taken at one per cycle this needs a return to wait more than 4,096
+cycles, so it never happens in service.
+
+Scheduler (tba_rxsched)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=========================  ====  ===========  ===================================================
+Port                       Dir   Type         Meaning
+=========================  ====  ===========  ===================================================
+``i_flush``                in    1            flush of a relock, a level
+``i_sym_job_valid``        in    1            a finished window in ``i_sym_job``, no back-pressure
+``i_prach_job_valid``      in    1            a finished PRACH capture in ``i_prach_job``
+``o_job_valid``            out   1            a job is offered to the FFT in ``o_job``
+``i_job_ready``            in    1            the FFT takes the job
+``i_win_take``             in    1            the window unit takes ``o_page``
+``i_prach_take``           in    1            the PRACH unit takes ``o_page``
+``o_page_ready``           out   1            a page is offered in ``o_page``
+``i_win_ret_*``            in    1, 7         page return of the window unit, valid and page
+``o_win_ret_ready``        out   1            the return is taken
+``i_prach_ret_*``          in    1, 7         page return of the PRACH unit
+``o_prach_ret_ready``      out   1            the return is taken
+``i_free_valid``           in    1            the packer frees ``i_free_page``, no back-pressure
+``o_free_cnt``             out   8            free pages, the offered page included
+``o_free_min``             out   8            fewest free pages since reset
+``o_busy``                 out   1            a job is queued
+=========================  ====  ===========  ===================================================
+
+``o_job``, ``o_job_valid``, ``o_page``, ``o_page_ready``, the counts and
+``o_busy`` are registers. The return readies depend on the return valids and
+on ``i_free_valid`` in the same cycle.
+
+Symbol jobs wait in a queue of RX_SYM_QUEUE = 16 and PRACH jobs in a queue of
+RX_PRACH_QUEUE = 8, both register files. One output register offers the
+next job to the FFT with valid and ready. Symbol jobs go out in the order
+they were pushed. A PRACH job goes out only when no symbol job is queued,
+counting one pushed in the cycle before. An offered job stays in
+``o_job`` unchanged until the FFT takes it, also when a symbol job arrives
+behind an offered PRACH job. A job pushed in cycle t is offered in cycle
+t + 3 at the earliest.
+
+The allocator keeps the free pages in a list and one page staged for the
+next take. ``o_page_ready`` is high while a page is staged. A take empties
+the stage, and the next page is staged two cycles later, so pages go out at
+most every second cycle. The window unit and the PRACH unit take with
+``i_win_take`` and ``i_prach_take`` while ``o_page_ready`` is high. Only one
+take is served per cycle, the window unit's. A PRACH take in the same cycle
+is not served, and the scheduler asserts that it never happens. The PRACH
+unit's page ready is therefore ``o_page_ready`` and not ``i_win_take``, so
+that it never takes in a cycle in which the window unit takes. A free or
+return of a page that is not given out is dropped and asserted.
+
+Frees of the packer go straight to the allocator. Returns of the window unit,
+of the PRACH unit and of the scheduler's own flush drain share the
+allocator's second input, one per cycle, in that priority. A free in the
+same cycle holds every return back.
+
+Flush: from the cycle after ``i_flush`` rises, ``o_job_valid`` is low, the
+offered job and every queued job are dropped one after the other, and the
+pages of each (none for a lost job, four for a PRACH job, eight for a symbol
+job) go back one per cycle. The drain also takes jobs pushed during the
+flush. A job that the FFT took before is not touched. ``o_busy`` falls once
+nothing is queued.
+
+``o_free_cnt`` and ``o_free_min`` come one cycle after the allocator's
+count. ``o_free_min`` starts at RX_N_PAGE at reset and follows every new
+low, so RX_N_PAGE - ``o_free_min`` is the high-water mark of the pool.
+
+The queues never overflow in service, and each asserts it. Eight symbol jobs
+finish together at most, and the windows of one stream finish at least 2,081
+samples (33,296 cycles) apart: a window is 2,048 samples, and the gap to the
+next one is the next CP less any rise of FFT_ADV at a frame start, at least
+160 - 127 = 33 samples. The FFT takes a job every 2,048 cycles, so eight
+symbol jobs and one PRACH job in front of them have gone in 18,437 cycles,
+well before the next eight arrive. A packer that needs up to 1,200 + 983
+cycles per job, back-pressure included, falls behind by at most 135 cycles a
+job, which the FFT's retire queue of four jobs absorbs over a burst. PRACH jobs come eight per occasion at most, and
+the next occasion of a carrier finishes at least a repetition (24,576 Ts,
+393,216 cycles) later.
+
+Page checks
+~~~~~~~~~~~
+
+Assertions in the RTL check every rule that keeps a page in one place:
+
+- ``tba_sched_pages``: every page is exactly once in the free list, the
+  staged page or the set given out, a take needs a staged page, and a page
+  goes back to the list only while it is given out.
+- ``tba_rxsched``: no take without a ready page, one take per cycle, the
+  pages of a pushed job are given out, distinct and in no other queued job,
+  a unit never frees or returns a page of a queued job, a PRACH job goes out
+  only behind symbol jobs, and offered jobs and returns hold until taken.
+- ``tba_rxsched_fifo``: no push into a full queue, no pop of an empty one,
+  and the head holds until it is popped.
+- ``tba_rxwin``: every page the unit holds sits in one place only (a part, a
+  page taken ahead, a slot owing its return, or the return register), a part
+  never reuses a slot that still holds or owes a page, takes only with a
+  ready page, and records and beats keep their input rules.
+- ``tba_pool``: one access per page and cycle, and pages within the pool.
+
+The checker ``dv/rxtop/tba_rx_pool_sva.sv`` follows each page through the
+stages above from the pool's ports and the job and page handshakes. It
+flags a page taken twice, freed or returned from the wrong stage, and any
+pool access that is not its stage's: window and capture writes need a page
+being filled, FFT reads and writes a page of the job in the FFT, and packer
+reads a page of a finished job. An access in the cycle its page leaves the
+stage is allowed, because the allocator cannot give the page out again
+before the access has reached the macro.
+
+Pool size
+~~~~~~~~~
+
+The pool must hold every page in the worst case, because a window that finds
+no page is lost. We count pages in cycles after the end of the worst
+symbol, for these timings:
+
+- Both carriers aligned with the same CP, so the windows of all eight
+  streams end within one 16-cycle period. Their jobs hold 64 pages.
+- Each job is taken by the FFT 5 cycles after its window's last sample, and
+  the next every 2,048 cycles. A PRACH job that started just before may hold
+  the FFT's input for up to 2,048 cycles more.
+- ``tba_rxfft`` reads a job from the cycle after it took it (r) and offers it
+  as done at r + 4,153 (the IFFT's 4,140 cycles from the first input to
+  done, with the unit's own stages).
+- ``tba_rxpack`` takes a done job in the next cycle, reads one bin per cycle
+  in subcarrier order and frees each page after its last wanted bin, and
+  pages without a wanted bin after the job's last bin. At 100 RBs this frees
+  pages 5, 6, 7, 0 and 1 after 88, 344, 600, 856 and 1,112 bins and pages 2,
+  3 and 4 after 1,200 bins. The write channel may stop the packer for up to
+  2 us, 983 cycles, in each job.
+- The next windows start g samples after the last ones end: g is the CP of
+  the next symbol (144, 160 or 512), or 33 after FFT_ADV rose by 127 at a
+  frame start. Each stream takes the page of part j at cycle
+  16 (g + 256 j - 16).
+- PRACH formats 2 and 3 on all eight streams: the eight first-repetition
+  jobs (32 pages) are pushed just after the symbol jobs and wait behind all
+  of them, while the second repetitions hold their first page (8 pages). A
+  capture needs its second page 256 samples of 1.28 Msps, 98,304 cycles,
+  after its start, long after the peak.
+
+With g = 33 and the packer stopped for 983 cycles the count runs as follows:
+
+==========  ============================================  =====
+Cycle       Event                                         Pages
+==========  ============================================  =====
+0           64 symbol pages, 32 PRACH pages, 8 pages of    104
+            the second repetitions
+272         part 0 of the next windows, a page a stream   112
+4,368       part 1 of the next windows                     120
+5,231       first page of symbol job 0 freed               119
+6,343       last page of symbol job 0 freed                112
+8,464       part 2 of the next windows (job 1 freeing)     115
+==========  ============================================  =====
+
+The first free comes at 6 + 4,153 + 1 + 983 + 88 = 5,231 cycles, after the
+second page of the next windows at 16 (33 + 240) = 4,368. Later parts meet a
+packer that frees eight pages every 2,048 cycles or so, so the count never
+comes back to 120.
+
+The other cases follow from the same count. A PRACH job in front of the
+symbol jobs delays them by 2,048 cycles, but its own four pages are free
+before the peak, and it leaves seven PRACH jobs waiting. The peaks, with the
+packer stopped for 983 cycles in each job and without:
+
+=====  ==================  ==================  ====================  ====================
+g      Symbols only        Symbols, a PRACH    Symbols and PRACH,    Symbols and PRACH,
+                           job in front        back-pressure         no back-pressure
+=====  ==================  ==================  ====================  ====================
+33     80 (79 without)     80                  120                   119
+144    76 (72 without)     80                  116                   116
+160    72                  80 (79 without)     116                   115
+512    64                  69 (64 without)     105                   104
+=====  ==================  ==================  ====================  ====================
+
+The worst case needs **120 pages**, so RX_N_PAGE = 112 is 8 pages short.
+Symbol traffic alone needs 80 and PRACH adds 40. The estimate of 112 is the
+case without write back-pressure, without a PRACH job in front of the symbol
+jobs and without a rise of FFT_ADV. The 120 pages are 983,040 bits, 65,536
+more than 112 pages.
+
+The top-level test runs FDD with both carriers aligned at one FFT_ADV, normal
+CP, full load, write latency up to 2 us and no PRACH occasion. Every symbol then reaches 72 pages at 2,048 cycles (part 0
+of the next windows), and the count rises to at most 76 when part 1 starts
+before the packer has freed the first job. The test must therefore report a
+high-water mark of 72 to 76 pages, a POOL_STATUS fewest-free value of 36 to
+40 with 112 pages, and it fails above 76. Once PRACH runs, the bound is 120.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench ``dv/unit/rxwin/tb_rxwin.sv`` runs the window unit, the
+scheduler and a two-port pool of RX_N_PAGE pages together, with the page
+checker. It drives the eight streams in a random fixed order within each
+16-cycle period, every sample with a value of its own, and issues a record
+per carrier and symbol from the symbol timing above, either at the symbol
+start or one symbol ahead. A testbench frame is one or two subframes. An FFT
+model takes one job at a time and reads its samples through the FFT port,
+checking every sample against the record's window start, then writes the
+inverted samples back through the same port while it reads the next job. A
+packer model reads them through the window port, checks them and frees each
+page after its last read. A PRACH model takes four pages when the window unit
+does not take, writes a capture when the window unit does not write, and
+either pushes a PRACH job or returns the pages.
+
+Every test checks that each record gives one job per stream in window-finish
+order, with the record's fields, that every sample of every job is right on
+both ports, that every page of the pool is free at the end, and that no
+window is lost except where frees are held.
+
+===============  =============================================================  ==================
+Test             Case                                                           High-water (pages)
+===============  =============================================================  ==================
+adv0             normal CP, FFT_ADV 0 on both carriers                          73
+adv127           FFT_ADV 127, records 17 samples ahead, FFT stalls              73
+extended_cp      extended CP, FFT_ADV 64 and 5, records a symbol ahead          64
+two_carriers     CP types differ per carrier and subframe, FFT_ADV 0 and 127    68
+adv_change       FFT_ADV rising and falling by 127 at frame starts              72
+prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  81 to 82
+                 symbol pushes in the cycle the FFT port frees
+exhaust          frees held for four symbols: lost jobs with no pages, one      112
+                 overrun per lost job, PRACH returns, none lost in the last
+                 frame
+flush            flush with open windows, pages taken ahead, seven queued jobs  100
+                 and a job in the FFT, then a flush with the FFT ready and
+                 idle, then a new lock; a PRACH return meets the window
+                 returns
+reset            reset in mid-traffic, a frame start and a record in the first  72
+                 cycle after it, then a full frame
+===============  =============================================================  ==================
+
+The high-water marks are those of the listed seeds in both simulators. They
+come from the testbench's own FFT and packer models, which hold each job's
+pages longer than the sizing above assumes, so they are not the figures of
+the top level.

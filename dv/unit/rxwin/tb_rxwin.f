@@ -1,0 +1,12 @@
+rtl/tba_pkg.sv
+rtl/tba_rx_pkg.sv
+rtl/models/fakeram7_256x32.sv
+rtl/tba_ram_sp.sv
+rtl/tba_ram_2p.sv
+rtl/tba_pool.sv
+rtl/tba_sched_pages.sv
+rtl/tba_rxsched_fifo.sv
+rtl/tba_rxsched.sv
+rtl/tba_rxwin.sv
+dv/rxtop/tba_rx_pool_sva.sv
+dv/unit/rxwin/tb_rxwin.sv
