@@ -71,7 +71,7 @@ test-verilator:
 	    --timeout 2400 $(TESTS)
 
 test-model:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model dv/rxmodel dv/unit/ddc
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model dv/rxmodel dv/unit/ddc dv/unit/prach
 
 # 20-FRAME TIMING (two runs of about 98 million cycles and two relock runs, before a release)
 timing20:
