@@ -7,6 +7,7 @@ rtl/tba_pool.sv
 rtl/tba_sched_pages.sv
 rtl/tba_rxsched_fifo.sv
 rtl/tba_rxsched.sv
+rtl/tba_rx_pages.sv
 rtl/tba_rxwin.sv
 dv/rxtop/tba_rx_pool_sva.sv
 dv/unit/rxwin/tb_rxwin.sv

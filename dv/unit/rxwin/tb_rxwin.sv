@@ -1093,7 +1093,7 @@ module tb_rxwin;
   always @(posedge clk) begin
     if (rst_n && flush && !flush_q) begin
       open_at_flush = $countones(u_win.open_r);
-      spares_at_flush = $countones(u_win.spare_valid_r);
+      spares_at_flush = $countones(u_win.u_pages.spare_valid_r);
     end
     flush_q <= flush;
   end
