@@ -52,7 +52,7 @@ module tba_adc
       cadence_r    <= 1'b0;
     end else begin
       beat_valid_r <= i_tick.slot;
-      cadence_r    <= i_tick.slot ? !port_valid_r : (port_valid_r && i_tick.aligned);
+      cadence_r    <= i_tick.aligned && (i_tick.slot ? !port_valid_r : port_valid_r);
     end
   end
 
@@ -110,7 +110,7 @@ module tba_adc
   // A slot whose port cycle had no valid carries zeros and the cadence event
   a_missing_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_beat.valid && !$past(port_valid_r) |-> (o_beat.iq == '0) && o_evt.cadence);
+      o_beat.valid && !$past(port_valid_r) |-> (o_beat.iq == '0) && (o_evt.cadence == o_beat.aligned));
   a_beat_cadence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_beat.valid && o_beat.aligned |=> !o_beat.valid || !o_beat.aligned);

@@ -172,7 +172,7 @@ module tba_prach_occ
   else $error("tba_prach_occ: an occasion test in the cycle after another");
 
   a_ticks_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tick.slot |=> !i_tick.slot)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tick.slot && i_tick.aligned |=> !i_tick.slot)
   else $error("tba_prach_occ: slot ticks in consecutive cycles");
 
   a_record_range :

@@ -24,8 +24,6 @@ module tba_rx_timer
     output logic       [            13:0] o_frame_status,
     output logic                          o_rec_valid,
     output rx_rec_t                       o_rec,
-    output logic                          o_prach_valid,
-    output prach_rec_t                    o_prach,
     output rx_evt_t                       o_evt
 );
 
@@ -416,11 +414,6 @@ module tba_rx_timer
   assign o_lock         = lock;
   assign o_locked       = lock || (state_r == ST_TRACK);
   assign o_flushing     = (state_r == ST_DRAIN);
-
-  // PRACH OCCASIONS
-  // Not built yet: no occasion record is issued.
-  assign o_prach_valid  = 1'b0;
-  assign o_prach        = '0;
 
   always_comb begin
     o_evt           = '0;

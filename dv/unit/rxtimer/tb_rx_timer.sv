@@ -58,8 +58,6 @@ module tb_rx_timer;
   logic       [            13:0]       frame_status;
   logic                                rec_valid;
   rx_rec_t                             rec;
-  logic                                prach_valid;
-  prach_rec_t                          prach;
   rx_evt_t                             timer_evt;
   adc_beat_t                           beat;
   meter_t     [       N_ANT-1:0]       meter;
@@ -88,8 +86,6 @@ module tb_rx_timer;
       .o_frame_status(frame_status),
       .o_rec_valid   (rec_valid),
       .o_rec         (rec),
-      .o_prach_valid (prach_valid),
-      .o_prach       (prach),
       .o_evt         (timer_evt)
   );
 
@@ -348,7 +344,6 @@ module tb_rx_timer;
     if (timer_evt !== (exp_pulse_err ? rx_evt_t'(1) : rx_evt_t'(0)))
       fail($sformatf("timer events %b, expected pulse_err %b", timer_evt, exp_pulse_err));
     if (timer_evt.pulse_err) n_pulse_err++;
-    if (prach_valid !== 1'b0 || prach !== '0) fail("PRACH record output not idle");
 
     // records
     while (rec_q.size() > 0 && rec_q[0].due < n) begin
@@ -554,7 +549,7 @@ module tb_rx_timer;
     eb.beat.aligned       = aligned;
     eb.beat.idx           = exp_tick.idx;
     eb.beat.iq            = adc_valid ? adc_iq : '0;
-    eb.cadence            = slot ? !adc_valid : (adc_valid && aligned);
+    eb.cadence            = aligned && (slot ? !adc_valid : adc_valid);
     beat_hist[hslot(n+2)] = eb;
   endfunction
 
