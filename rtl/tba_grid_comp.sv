@@ -19,44 +19,9 @@ module tba_grid_comp
     output logic                o_busy
 );
 
-  localparam int unsigned VALS = 8;  // I and Q of four REs per beat
-  localparam int unsigned N_EXP = 8;
+  localparam int unsigned VALS = BEAT_VALS;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned LANE_BITS = VALS * MANT_W;
-
-  typedef logic signed [15:0] val_t;
-  typedef logic signed [16:0] sum_t;
-
-  // Bounds of v for which (v + 2^(e-1)) >>> e lies in [-256, 255]
-  function automatic logic fits(val_t v, int unsigned e);
-    int lo;
-    int hi;
-    int rnd;
-    rnd = (e == 0) ? 0 : (1 << (e - 1));
-    lo  = -(256 << e) - rnd;
-    hi  = (256 << e) - 1 - rnd;
-    return (int'(v) >= lo) && (int'(v) <= hi);
-  endfunction
-
-  function automatic logic [N_EXP-1:0] beat_fit_mask(logic [AXI_DATA_W-1:0] data);
-    logic [N_EXP-1:0] mask;
-    mask = '1;
-    for (int unsigned j = 0; j < VALS; j++) begin
-      for (int unsigned e = 0; e < N_EXP; e++) begin
-        if (!fits(val_t'(data[16*j+:16]), e)) mask[e] = 1'b0;
-      end
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [EXP_W-1:0] pick_exp(logic [N_EXP-1:0] mask);
-    logic [EXP_W-1:0] e;
-    e = EXP_W'(N_EXP - 1);
-    for (int unsigned k = 0; k < N_EXP; k++) begin
-      if (mask[N_EXP-1-k]) e = EXP_W'(N_EXP - 1 - k);
-    end
-    return e;
-  endfunction
 
   // INPUT REGISTER
   logic       in_valid_r;
@@ -169,16 +134,16 @@ module tba_grid_comp
   end
 
   // ROUNDING ADD
-  logic                   l1_valid_r;
-  logic                   l1_last_r;
-  logic                   l1_lane_r;
-  logic [      EXP_W-1:0] l1_exp_r;
-  logic [SLOT_ADDR_W-1:0] l1_addr_r;
-  logic [   STREAM_W-1:0] l1_slot_r;
-  sum_t [       VALS-1:0] l1_sum_r;
-  sum_t                   round_add;
+  logic                        l1_valid_r;
+  logic                        l1_last_r;
+  logic                        l1_lane_r;
+  logic      [      EXP_W-1:0] l1_exp_r;
+  logic      [SLOT_ADDR_W-1:0] l1_addr_r;
+  logic      [   STREAM_W-1:0] l1_slot_r;
+  comp_sum_t [       VALS-1:0] l1_sum_r;
+  comp_sum_t                   round_add;
 
-  assign round_add = (rb_exp_r == '0) ? sum_t'(0) : (sum_t'(1) <<< (rb_exp_r - EXP_W'(1'b1)));
+  assign round_add = round_bias(rb_exp_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -206,7 +171,7 @@ module tba_grid_comp
       l1_addr_r <= rb_addr_r;
       l1_slot_r <= rb_slot_r;
       for (int unsigned j = 0; j < VALS; j++) begin
-        l1_sum_r[j] <= sum_t'(val_t'(lane_data[16*j+:16])) + round_add;
+        l1_sum_r[j] <= comp_sum_t'(comp_val_t'(lane_data[16*j+:16])) + round_add;
       end
     end
   end
@@ -216,14 +181,7 @@ module tba_grid_comp
 
   always_comb begin
     for (int unsigned j = 0; j < VALS; j++) begin
-      sum_t shifted;
-      shifted = l1_sum_r[j] >>> l1_exp_r;
-      // Only the upper bound can be passed: -32768 still fits exponent 7 as -256.
-      if (shifted > sum_t'(255)) begin
-        lane_mant[MANT_W*j+:MANT_W] = MANT_W'(255);
-      end else begin
-        lane_mant[MANT_W*j+:MANT_W] = unsigned'(shifted[MANT_W-1:0]);
-      end
+      lane_mant[MANT_W*j+:MANT_W] = mant_of(l1_sum_r[j], l1_exp_r);
     end
   end
 
