@@ -15,8 +15,8 @@ as in the downlink block. Frames, symbols and cyclic prefixes follow 3GPP TS
 in DDR. Where two requests can meet on one address or resource it states the
 outcome, or that the order is free.
 
-PRACH extraction is not built yet. Its registers, record fields and ring are
-reserved as described under PRACH below, and the block takes no occasion.
+The block also extracts PRACH preambles of formats 0 to 4 into a PRACH ring
+per carrier, as described in the PRACH section.
 
 Ports
 -----
@@ -105,9 +105,11 @@ ADC port
 --------
 
 In every sample slot the four ports are taken together. A slot without
-``i_adc_valid`` is a cadence error: it counts once, and the slot carries zero
-on all four antennas. A valid outside the slots while locked is a cadence
-error too and is ignored. The cadence never moves.
+``i_adc_valid`` carries zero on all four antennas, and while the block is
+locked it is a cadence error and counts once. A valid outside the slots while
+locked is a cadence error too and is ignored. While unlocked the word phase
+follows the valids and nothing is counted. From a lock on the cadence never
+moves.
 
 Each antenna has the meters of a DAC port: power (sum of I^2 + Q^2 over the
 last complete window of 2^k samples, k from METER_CTRL), peak (largest
@@ -218,7 +220,7 @@ slot starts and these checks are made, in this order:
 2. The ring is full: no slot on any antenna, ring-full counter, interrupt.
 3. ``D > BLOCK_STRIDE`` or ``64 + 3 x BLOCK_STRIDE + D > SLOT_STRIDE``: no
    slot, slot-size counter, interrupt. Strides of at least 4,800 and 19,264
-   bytes hold every symbol setting (3,360 and 13,504 every PRACH format).
+   bytes hold every symbol setting (3,392 and 13,632 every PRACH format).
 
 A slot that passes is written at slot PROD: the data of every antenna that is
 not lost, then, once every data burst of the slot has its response, the
@@ -260,9 +262,13 @@ no free page when a window needs one               the window is dropped and its
                                                    written with that antenna lost and its block not written
 AXI write error on data                            slot completed, that antenna's status bus error            bus error
 AXI write error on a header                        PROD not advanced, ring ERROR, RXR_ERR_SLOT set            bus error
+no free page when a PRACH capture needs one        the capture of that stream is dropped; the PRACH slot is   overrun
+                                                   written with that antenna lost
+PRACH occasion while the carrier's previous one    the occasion is skipped                                    PRACH skip
+runs
 ADC cadence broken                                 zero sample in its slot                                    cadence
 frame pulse off its count or missing               count kept                                                 pulse error
-saturation in the DDC, FFT or packer               the value saturates                                        that stage's counter
+saturation in the DDC, PRACH, FFT or packer         the value saturates                                        that stage's counter
 =================================================  =========================================================  =====================
 
 Counters are 32 bits, saturate and never wrap, and clear on a write of 1.
@@ -290,11 +296,22 @@ first cycle after reset is served normally.
 PRACH
 -----
 
-The PRACH settings per carrier (PRACH_CTRL: enable, format 0 to 4, even frames
-only, subframe mask; PRACH_NCO; PRACH_SHIFT), the PRACH rings (r = 2, 3) and
-the PRACH fields of the header are reserved for PRACH extraction and have no
-effect yet. The occasion record will carry every PRACH setting the occasion
-uses until its last repetition ends.
+Each carrier has one PRACH configuration (PRACH_CTRL: enable, format 0 to 4,
+even frames only, subframe mask; PRACH_NCO; PRACH_SHIFT), committed with the
+other settings. An occasion keeps the settings in force when it starts until
+its last repetition ends, whatever a later commit changes. The PRACH section
+of the unit notes gives the occasion timing, the PRACH NCO, the decimation
+filters and the capture. The slots of a carrier's occasions go to its PRACH
+ring (r = 2 + c) with the header and ring rules above: the header's kind is
+1, word 1 holds the format, word 0 the repetition in the symbol field, and
+each antenna block holds the bins -419 to 419 (format 4: -69 to 69) as 16-bit
+I and Q words (I in [15:0]) in that order, 839 or 139 words. The bins are
+
+  P[k] = 2^-S sum over m of p[m] exp(-j 2 pi k m / 1024)
+
+for the 1,024 captured samples p[m] of the repetition, with S the number of
+set bits of the occasion's PRACH_SHIFT. They saturate in s2.13 like the
+symbol bins.
 
 .. include:: rx_interface/registers.rst
 
@@ -303,5 +320,7 @@ uses until its last repetition ends.
 .. include:: rx_interface/fft.rst
 
 .. include:: rx_interface/pool.rst
+
+.. include:: rx_interface/prach.rst
 
 .. include:: rx_interface/accuracy.rst

@@ -40,8 +40,8 @@ package tba_rx_pkg;
   // Strides that hold every setting of a ring
   localparam int unsigned SYM_BLOCK_STRIDE_MIN = 4800;  // 100 RBs uncompressed, whole beats
   localparam int unsigned SYM_SLOT_STRIDE_MIN = HDR_BYTES + 4 * SYM_BLOCK_STRIDE_MIN;  // 19,264
-  localparam int unsigned PRACH_BLOCK_STRIDE_MIN = 3360;  // 839 bins of 4 bytes, whole beats
-  localparam int unsigned PRACH_SLOT_STRIDE_MIN = HDR_BYTES + 4 * PRACH_BLOCK_STRIDE_MIN;  // 13,504
+  localparam int unsigned PRACH_BLOCK_STRIDE_MIN = 3392;  // 839 bins of 4 bytes (3,360), rounded up to 64
+  localparam int unsigned PRACH_SLOT_STRIDE_MIN = 13632;  // 64 + 3 x 3,392 + 3,360, rounded up to 64
 
   // Rings: r = 2 kind + c, kind 0 for symbols and 1 for PRACH
   localparam int unsigned N_RING = 4;

@@ -103,6 +103,7 @@ module tba_rx_top
   rx_job_t                               prach_job;
   logic                                  win_take;
   logic                                  prach_take;
+  logic                                  prach_page_ready;
   logic                                  page_ready;
   logic [RX_PAGE_W-1:0]                  page;
   logic                                  win_ret_valid;
@@ -124,6 +125,7 @@ module tba_rx_top
   rx_blk_t                               blk;
   logic                                  beat_valid;
   logic                                  beat_ready;
+  logic                                  beat_sat;
   logic [AXI_DATA_W-1:0]                 beat_data;
 
   // POOL PORTS
@@ -149,6 +151,8 @@ module tba_rx_top
   // BUSY
   logic                                  win_busy;
   logic                                  prach_busy;
+  logic                                  prach_occ_busy;
+  logic                                  prach_cap_busy;
   logic                                  sched_busy;
   logic                                  fft_busy;
   logic                                  pack_busy;
@@ -226,8 +230,6 @@ module tba_rx_top
       .o_frame_status  (frame_status),
       .o_rec_valid     (rec_valid),
       .o_rec           (rec),
-      .o_prach_valid   (prach_rec_valid),
-      .o_prach         (prach_rec),
       .o_evt           (evt[RX_SRC_TIMER])
   );
 
@@ -282,18 +284,47 @@ module tba_rx_top
   );
 
   // PRACH EXTRACTION
-  // Not built yet: no occasion is taken, so the unit's outputs stay idle.
-  assign prach_job_valid = 1'b0;
-  assign prach_job       = '0;
-  assign prach_take      = 1'b0;
-  assign prach_ret_valid = 1'b0;
-  assign prach_ret_page  = '0;
-  assign prach_we        = 1'b0;
-  assign prach_wr_page   = '0;
-  assign prach_wr_addr   = '0;
-  assign prach_wr_data   = '0;
-  assign prach_busy      = 1'b0;
-  assign evt[RX_SRC_PRACH] = '0;
+  tba_prach_occ u_prach_occ (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tick      (tick),
+      .i_cfg       (cfg),
+      .i_sfn       (frame_status[9:0]),
+      .i_flush     (flushing),
+      .o_occ_valid (prach_rec_valid),
+      .o_occ       (prach_rec),
+      .o_busy      (prach_occ_busy)
+  );
+
+  // Only one take per cycle is served, and a window take goes first
+  assign prach_page_ready = page_ready && !win_take;
+
+  tba_prach u_prach (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (flushing),
+      .i_lock         (lock),
+      .i_beat         (ddc_beat),
+      .i_occ_valid    (prach_rec_valid),
+      .i_occ          (prach_rec),
+      .o_take         (prach_take),
+      .i_page_ready   (prach_page_ready),
+      .i_page         (page),
+      .o_ret_valid    (prach_ret_valid),
+      .o_ret_page     (prach_ret_page),
+      .i_ret_ready    (prach_ret_ready),
+      .o_pool_we      (prach_we),
+      .o_pool_page    (prach_wr_page),
+      .o_pool_addr    (prach_wr_addr),
+      .o_pool_wdata   (prach_wr_data),
+      .i_pool_wready  (prach_wready),
+      .o_job_valid    (prach_job_valid),
+      .o_job          (prach_job),
+      .o_busy         (prach_cap_busy),
+      .o_evt          (evt[RX_SRC_PRACH])
+  );
+
+  assign prach_busy = prach_occ_busy || prach_cap_busy;
 
   // JOB QUEUE AND PAGE ALLOCATION
   tba_rxsched u_sched (
@@ -325,7 +356,7 @@ module tba_rx_top
   );
 
   // POOL WRITE PORT OF WINDOWS AND CAPTURES
-  // Window samples never wait, so a capture write waits while a window writes.
+  // Window samples never wait, so a capture write waits while a window writes
   assign prach_wready = !win_we;
   assign pool_we[RX_POOL_PORT_WIN]      = win_we || prach_we;
   assign pool_wr_page[RX_POOL_PORT_WIN] = win_we ? win_wr_page : prach_wr_page;
@@ -392,6 +423,7 @@ module tba_rx_top
       .i_blk_ready    (blk_ready),
       .o_beat_valid   (beat_valid),
       .o_beat_data    (beat_data),
+      .o_beat_sat     (beat_sat),
       .i_beat_ready   (beat_ready),
       .o_busy         (pack_busy),
       .o_evt          (evt[RX_SRC_PACK])
@@ -407,6 +439,7 @@ module tba_rx_top
       .o_blk_ready     (blk_ready),
       .i_beat_valid    (beat_valid),
       .i_beat_data     (beat_data),
+      .i_beat_sat      (beat_sat),
       .o_beat_ready    (beat_ready),
       .i_ring_cfg      (ring_cfg),
       .i_ring_run      (ring_run),
