@@ -1,0 +1,552 @@
+import os
+import sys
+
+import numpy as np
+
+import rx_budget as rb
+import rx_model as rm
+
+SNR_MIN_DB = 60.0  # uncompressed carriers at 100 RBs
+PRACH_SNR_MIN_DB = 60.0  # every PRACH repetition
+DETECT_TOLERANCE = 1.0  # correlation steps between the peak and the sent delay
+DETECT_PEAK_DB = {839: 11.0, 139: 10.0}  # peak over the mean of the correlation, by N_ZC
+SNR_RB = 100
+SLOT_FIELDS = 3 + rm.HDR_WORDS + rm.N_ANT
+MAX_LISTED = 40
+DROP_REASONS = ("ring_full", "slot_size", "stopped", "flush", "reset", "header_err")
+EVT_OVERRUN = rm.COUNTERS.index("overrun")
+EVT_BUS_ERR = rm.COUNTERS.index("bus_err")
+
+
+class Slot:
+    __slots__ = ("ring", "index", "cycle", "header", "blocks", "line")
+
+
+class Dump:
+    """slots.txt as the testbench wrote it."""
+
+    def __init__(self):
+        self.slots = []
+        self.drops = set()
+        self.prach_drops = set()
+        self.expect = {}
+        self.counters = {}
+        self.end = None
+
+
+def parse_slots(path):
+    dump = Dump()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            where = "%s:%d" % (path, number)
+            if dump.end is not None:
+                raise rm.RxError("%s: line after END" % where)
+            tokens = line.split()
+            try:
+                if tokens[0] == "END" and len(tokens) == 2:
+                    dump.end = int(tokens[1])
+                elif tokens[0] == "CNT" and len(tokens) == 3:
+                    dump.counters[int(tokens[1])] = int(tokens[2], 16)
+                elif tokens[0] == "EXPECT" and len(tokens) == 3:
+                    dump.expect[int(tokens[1])] = int(tokens[2])
+                elif tokens[0] == "DROP" and len(tokens) == 7 and tokens[6] in DROP_REASONS:
+                    dump.drops.add(tuple(int(t) for t in tokens[1:6]))
+                elif tokens[0] == "PDROP" and len(tokens) == 7 and tokens[6] in DROP_REASONS:
+                    dump.prach_drops.add(tuple(int(t) for t in tokens[1:6]))
+                elif len(tokens) == SLOT_FIELDS:
+                    dump.slots.append(parse_slot(tokens, number))
+                else:
+                    raise ValueError
+            except ValueError:
+                raise rm.RxError("%s: unparsed line" % where) from None
+    if dump.end is None:
+        raise rm.RxError("%s: no END line, the dump is truncated" % path)
+    if dump.counters and sorted(dump.counters) != list(range(len(rm.COUNTERS))):
+        raise rm.RxError("%s: CNT lines must list every counter 0 to %d"
+                         % (path, len(rm.COUNTERS) - 1))
+    return dump
+
+
+def parse_slot(tokens, number):
+    slot = Slot()
+    slot.ring, slot.index, slot.cycle = (int(t) for t in tokens[:3])
+    words = tokens[3:3 + rm.HDR_WORDS]
+    if any(len(w) != 8 for w in words):
+        raise ValueError
+    slot.header = [int(w, 16) for w in words]
+    slot.blocks = [bytes.fromhex(b) for b in tokens[3 + rm.HDR_WORDS:]]
+    slot.line = number
+    return slot
+
+
+def field(word, hi, lo):
+    return (word >> lo) & ((1 << (hi - lo + 1)) - 1)
+
+
+# STREAM TALLY
+
+
+class Tally:
+    """Worst symbol of one stream."""
+
+    def __init__(self, car, ant):
+        self.car = car
+        self.ant = ant
+        self.symbols = 0
+        self.worst_snr = float("inf")
+        self.worst_snr_at = "-"
+        self.worst_ratio = 0.0
+        self.worst_ratio_at = "-"
+
+    def add(self, tag, snr, ratio):
+        self.symbols += 1
+        if snr < self.worst_snr:
+            self.worst_snr, self.worst_snr_at = snr, tag
+        if ratio > self.worst_ratio:
+            self.worst_ratio, self.worst_ratio_at = ratio, tag
+
+
+class PrachTally:
+    """Worst PRACH repetition of one stream."""
+
+    def __init__(self):
+        self.count = 0
+        self.worst_snr = float("inf")
+        self.worst_snr_at = "-"
+        self.worst_ratio = 0.0
+        self.worst_ratio_at = "-"
+        self.detected = 0
+        self.worst_peak_db = float("inf")
+
+    def add(self, tag, snr, ratio):
+        self.count += 1
+        if snr < self.worst_snr:
+            self.worst_snr, self.worst_snr_at = snr, tag
+        if ratio > self.worst_ratio:
+            self.worst_ratio, self.worst_ratio_at = ratio, tag
+
+
+def prach_tag(rep):
+    return "L%d SFN %d sf %d rep %d f%d" % (rep["lock"], rep["sfn"], rep["subframe"], rep["rep"],
+                                           rep["format"])
+
+
+# PREAMBLE DETECTION
+
+
+def correlation_step_ts(fmt_number):
+    """Time resolution of the correlation, Ts: the sequence over N_ZC."""
+    fmt = rm.PRACH_FORMATS[fmt_number]
+    return fmt["seq"] / fmt["n_zc"]
+
+
+def correlate(bins, root, n_zc):
+    """Power of the cyclic correlation of the returned bins with the root
+    sequence: the bins times the conjugate of the root's DFT, then the IDFT.
+    Index i is a delay of i correlation steps, modulo N_ZC."""
+    product = np.asarray(bins) * np.conj(rm.zc_spectrum(root, n_zc))
+    return np.abs(np.fft.ifft(product)) ** 2
+
+
+def expected_peak(rep):
+    """Correlation index, fractional, of the sent delay and cyclic shift: a
+    delay of d Ts moves the peak by d / step, and the cyclic shift C_v
+    (x_u(n + C_v)) moves it back by C_v."""
+    n_zc = rm.PRACH_FORMATS[rep["format"]]["n_zc"]
+    return (rep["delay"] / correlation_step_ts(rep["format"]) - rep["cyclic_shift"]) % n_zc
+
+
+def detect(bins, rep):
+    """(peak index, expected index, peak over mean in dB, found) of a repetition's bins."""
+    n_zc = rm.PRACH_FORMATS[rep["format"]]["n_zc"]
+    power = correlate(bins, rep["root"], n_zc)
+    peak = int(np.argmax(power))
+    want = expected_peak(rep)
+    distance = abs(peak - want) % n_zc
+    distance = min(distance, n_zc - distance)
+    mean = float(np.mean(power))
+    ratio_db = 10 * np.log10(power[peak] / mean) if mean > 0 else 0.0
+    return peak, want, ratio_db, distance < DETECT_TOLERANCE and ratio_db >= DETECT_PEAK_DB[n_zc]
+
+
+def tag_of(symbol):
+    return "L%d SFN %d sf %d sym %d" % (symbol["lock"], symbol["sfn"], symbol["subframe"],
+                                        symbol["symbol"])
+
+
+# CHECKS
+
+
+class Checker:
+    def __init__(self, case, model, dump):
+        self.case = case
+        self.model = model
+        self.dump = dump
+        self.failures = []
+        self.tallies = {(c, a): Tally(c, a) for c in range(rm.N_CAR) for a in range(rm.N_ANT)}
+        self.prach_tallies = {(c, a): PrachTally()
+                              for c in range(rm.N_CAR) for a in range(rm.N_ANT)}
+        self.checked = 0
+        self.prach_checked = 0
+        self.lost_ok = dump.expect.get(EVT_OVERRUN, 0) > 0
+        self.bus_ok = dump.expect.get(EVT_BUS_ERR, 0) > 0
+
+    def fail(self, text):
+        self.failures.append(text)
+
+    def run(self):
+        resets = sorted(r["cycle"] for r in self.case.data.get("resets", []))
+        for ring in range(rm.N_RING):
+            slots = [s for s in self.dump.slots if s.ring == ring]
+            if ring >= rm.N_CAR:
+                self.prach_ring_order(ring, slots, resets)
+                continue
+            self.ring_order(ring, slots, resets)
+        for slot in self.dump.slots:
+            if slot.ring not in range(rm.N_RING):
+                self.fail("line %d: ring %d does not exist" % (slot.line, slot.ring))
+        self.counters()
+        if self.checked == 0:
+            self.fail("no symbol was checked")
+        if any(r["required"] for r in self.case.data.get("prach", [])) and self.prach_checked == 0:
+            self.fail("no PRACH repetition was checked")
+
+    def ring_order(self, ring, slots, resets):
+        expected = [s for s in self.case.symbols if s["car"] == ring]
+        cfg = self.case.rings[ring]
+        pointer = 0
+        seq = 0
+        epoch = 0
+        for slot in slots:
+            while epoch < len(resets) and slot.cycle >= resets[epoch]:
+                epoch += 1
+                seq = 0
+            if not 0 <= slot.index < max(cfg["slots"], 1):
+                self.fail("line %d: ring %d slot index %d outside 0..%d"
+                          % (slot.line, ring, slot.index, cfg["slots"] - 1))
+            if slot.header[3] != seq:
+                self.fail("line %d: ring %d sequence number %d, expected %d"
+                          % (slot.line, ring, slot.header[3], seq))
+            seq = slot.header[3] + 1
+            h0 = slot.header[0]
+            tag = (field(h0, 9, 0), field(h0, 13, 10), field(h0, 17, 14))
+            found = None
+            for k in range(pointer, len(expected)):
+                s = expected[k]
+                if (s["sfn"], s["subframe"], s["symbol"]) == tag:
+                    found = k
+                    break
+            if found is None:
+                self.fail("line %d: ring %d slot SFN %d sf %d sym %d is no expected symbol"
+                          % ((slot.line, ring) + tag))
+                continue
+            for s in expected[pointer:found]:
+                self.missing(s)
+            pointer = found + 1
+            self.slot(slot, expected[found])
+        for s in expected[pointer:]:
+            self.missing(s)
+
+    def sequence(self, ring, slot, state, resets):
+        """Slot index and sequence number checks; state is [seq, epoch]."""
+        cfg = self.case.rings[ring]
+        while state[1] < len(resets) and slot.cycle >= resets[state[1]]:
+            state[1] += 1
+            state[0] = 0
+        if not 0 <= slot.index < max(cfg["slots"], 1):
+            self.fail("line %d: ring %d slot index %d outside 0..%d"
+                      % (slot.line, ring, slot.index, cfg["slots"] - 1))
+        if slot.header[3] != state[0]:
+            self.fail("line %d: ring %d sequence number %d, expected %d"
+                      % (slot.line, ring, slot.header[3], state[0]))
+        state[0] = slot.header[3] + 1
+
+    def prach_ring_order(self, ring, slots, resets):
+        car = ring - rm.N_CAR
+        expected = [r for r in self.case.data.get("prach", []) if r["car"] == car]
+        pointer = 0
+        state = [0, 0]
+        for slot in slots:
+            self.sequence(ring, slot, state, resets)
+            h0 = slot.header[0]
+            tag = (field(h0, 9, 0), field(h0, 13, 10), field(h0, 17, 14))
+            found = None
+            for k in range(pointer, len(expected)):
+                r = expected[k]
+                if (r["sfn"], r["subframe"], r["rep"]) == tag:
+                    found = k
+                    break
+            if found is None:
+                self.fail("line %d: ring %d slot SFN %d sf %d rep %d is no expected PRACH"
+                          " repetition" % ((slot.line, ring) + tag))
+                continue
+            for r in expected[pointer:found]:
+                self.prach_missing(r)
+            pointer = found + 1
+            self.prach_slot(slot, expected[found])
+        for r in expected[pointer:]:
+            self.prach_missing(r)
+
+    def prach_missing(self, rep):
+        key = (rep["lock"], rep["car"], rep["frame"], rep["subframe"], rep["rep"])
+        if rep["required"] and key not in self.dump.prach_drops:
+            self.fail("carrier %d %s: required PRACH repetition missing"
+                      % (rep["car"], prach_tag(rep)))
+
+    def prach_slot(self, slot, rep):
+        where = "line %d (PRACH carrier %d %s)" % (slot.line, rep["car"], prach_tag(rep))
+        h = slot.header
+        size = rm.prach_block_bytes(rep["format"])
+        want = {
+            "carrier": (field(h[0], 18, 18), rep["car"]),
+            "kind": (field(h[0], 19, 19), 1),
+            "extended CP": (field(h[0], 20, 20), 0),
+            "format": (field(h[1], 6, 0), rep["format"]),
+            "compressed": (field(h[1], 8, 8), 0),
+            "data bytes": (field(h[4], 15, 0), size),
+        }
+        for name, (got, expect) in want.items():
+            if got != expect:
+                self.fail("%s: header %s %d, expected %d" % (where, name, got, expect))
+        if any(h[5:]):
+            self.fail("%s: header words 5 to 15 not zero" % where)
+        for ant in range(rm.N_ANT):
+            status = field(h[2], 8 * ant + 7, 8 * ant)
+            self.prach_antenna(where, slot.blocks[ant], status, rep, ant, size)
+
+    def prach_antenna(self, where, block, status, rep, ant, size):
+        where = "%s ant %d" % (where, ant)
+        if status & ~0x7:
+            self.fail("%s: status 0x%02X has undefined bits" % (where, status))
+        lost = status & (1 << 0)
+        bus = status & (1 << 2)
+        if lost and not self.lost_ok:
+            self.fail("%s: antenna lost" % where)
+        if bus and not self.bus_ok:
+            self.fail("%s: bus error status" % where)
+        if lost or bus:
+            return
+        if len(block) != rm.padded(size):
+            self.fail("%s: block of %d bytes, expected %d" % (where, len(block), rm.padded(size)))
+            return
+        if any(block[size:]):
+            self.fail("%s: padding not zero" % where)
+        ref = self.model.prach_bins(rep, ant)
+        bound = np.repeat(rb.prach_bound(self.model, rep, ant, ref), 2)
+        values = rm.unpack_prach_block(block, ref.size)
+        dut = values[0::2] + 1j * values[1::2]
+        model = rm.interleave(ref)
+        excess = float(np.max(np.abs(values - np.clip(model, -32768, 32767)) / bound))
+        snr = rm.tm.snr_db(ref, dut)
+        tally = self.prach_tallies[(rep["car"], ant)]
+        tally.add(prach_tag(rep), snr, excess)
+        self.prach_checked += 1
+        if excess > 1.0:
+            self.fail("%s: bin error %.2f times the bound of %.2f to %.2f LSB"
+                      % (where, excess, bound.min(), bound.max()))
+        if snr < PRACH_SNR_MIN_DB:
+            self.fail("%s: SNR %.1f dB below %.0f dB" % (where, snr, PRACH_SNR_MIN_DB))
+        must = bool(np.any(model > 32767 + bound) or np.any(model < -32768 - bound))
+        may = bool(np.any(model > 32767 - bound) or np.any(model < -32768 + bound))
+        flagged = bool(status & (1 << 1))
+        if must and not flagged:
+            self.fail("%s: saturated bit clear, the model's bins saturate" % where)
+        if flagged and not may:
+            self.fail("%s: saturated bit set, the model's bins stay inside 16 bits" % where)
+        if rep.get("detect"):
+            peak, want, ratio_db, found = detect(dut, rep)
+            tally.worst_peak_db = min(tally.worst_peak_db, ratio_db)
+            if found:
+                tally.detected += 1
+            else:
+                self.fail("%s: preamble root %d peak at step %d (%.1f dB over the mean), sent delay"
+                          " at step %.2f" % (where, rep["root"], peak, ratio_db, want))
+
+    def missing(self, symbol):
+        key = (symbol["lock"], symbol["car"], symbol["frame"], symbol["subframe"], symbol["symbol"])
+        if symbol["required"] and key not in self.dump.drops:
+            self.fail("carrier %d %s: required symbol missing" % (symbol["car"], tag_of(symbol)))
+
+    def slot(self, slot, symbol):
+        where = "line %d (carrier %d %s)" % (slot.line, symbol["car"], tag_of(symbol))
+        h = slot.header
+        n_rb, comp = symbol["n_rb"], symbol["comp"]
+        size = rm.block_bytes(n_rb, comp)
+        want = {
+            "carrier": (field(h[0], 18, 18), symbol["car"]),
+            "kind": (field(h[0], 19, 19), 0),
+            "extended CP": (field(h[0], 20, 20), symbol["cp_ext"]),
+            "RB count": (field(h[1], 6, 0), n_rb),
+            "compressed": (field(h[1], 8, 8), comp),
+            "data bytes": (field(h[4], 15, 0), size),
+        }
+        for name, (got, expect) in want.items():
+            if got != expect:
+                self.fail("%s: header %s %d, expected %d" % (where, name, got, expect))
+        if any(h[5:]):
+            self.fail("%s: header words 5 to 15 not zero" % where)
+        for ant in range(rm.N_ANT):
+            status = field(h[2], 8 * ant + 7, 8 * ant)
+            self.antenna(where, slot.blocks[ant], status, symbol, ant, size)
+
+    def antenna(self, where, block, status, symbol, ant, size):
+        where = "%s ant %d" % (where, ant)
+        if status & ~0x7:
+            self.fail("%s: status 0x%02X has undefined bits" % (where, status))
+        lost = status & (1 << 0)
+        bus = status & (1 << 2)
+        if lost and not self.lost_ok:
+            self.fail("%s: antenna lost" % where)
+        if bus and not self.bus_ok:
+            self.fail("%s: bus error status" % where)
+        if lost or bus:
+            return
+        if len(block) != rm.padded(size):
+            self.fail("%s: block of %d bytes, expected %d" % (where, len(block), rm.padded(size)))
+            return
+        if any(block[size:]):
+            self.fail("%s: padding not zero" % where)
+        ref = self.model.bins(symbol, ant)
+        bound = np.repeat(rb.bin_bound(self.model, symbol, ant, ref), 2)
+        if symbol["comp"]:
+            dut, excess, sat = self.compressed(where, block, ref, bound)
+        else:
+            dut, excess, sat = self.uncompressed(block, ref, bound)
+        snr = rm.tm.snr_db(ref, dut)
+        tag = tag_of(symbol)
+        self.tallies[(symbol["car"], ant)].add(tag, snr, excess)
+        self.checked += 1
+        if excess > 1.0:
+            self.fail("%s: bin error %.2f times the bound of %.2f to %.2f LSB"
+                      % (where, excess, bound.min(), bound.max()))
+        if not symbol["comp"] and symbol["n_rb"] == SNR_RB and snr < SNR_MIN_DB:
+            self.fail("%s: SNR %.1f dB below %.0f dB" % (where, snr, SNR_MIN_DB))
+        must, may = sat
+        flagged = bool(status & (1 << 1))
+        if must and not flagged:
+            self.fail("%s: saturated bit clear, the model's bins saturate" % where)
+        if flagged and not may:
+            self.fail("%s: saturated bit set, the model's bins stay inside 16 bits" % where)
+
+    def uncompressed(self, block, ref, bound):
+        values = np.concatenate([rm.unpack_rb_iq(block[48 * r:48 * r + 48])
+                                 for r in range(len(ref) // 12)])
+        dut = values[0::2] + 1j * values[1::2]
+        model = rm.interleave(ref)
+        error = np.abs(values - np.clip(model, -32768, 32767))
+        must = bool(np.any(model > 32767 + bound) or np.any(model < -32768 - bound))
+        may = bool(np.any(model > 32767 - bound) or np.any(model < -32768 + bound))
+        return dut, float(np.max(error / bound)), (must, may)
+
+    def compressed(self, where, block, ref, bound):
+        model = rm.interleave(ref)
+        decoded = np.zeros(model.size)
+        excess = 0.0
+        must = bool(np.any(model > 32767 + bound) or np.any(model < -32768 - bound))
+        may = bool(np.any(model > 32767 - bound) or np.any(model < -32768 + bound))
+        for r in range(len(ref) // 12):
+            e, m = rm.unpack_rb_comp(block[28 * r:28 * r + 28])
+            part = model[24 * r:24 * r + 24]
+            near = bound[24 * r:24 * r + 24]
+            if e > 7:
+                self.fail("%s RB %d: exponent byte %d" % (where, r, e))
+                continue
+            if e and m.max() < 128 and m.min() > -128:
+                self.fail("%s RB %d: exponent %d is not the smallest that fits" % (where, r, e))
+            low, high = rb.exponent_range(part, near)
+            if not low <= e <= high:
+                self.fail("%s RB %d: exponent %d, the model allows %d to %d"
+                          % (where, r, e, low, high))
+            d = rm.decompress_rb(e, m)
+            decoded[24 * r:24 * r + 24] = d
+            limit = near + rb.compression_step(e)
+            clipped = np.clip(part, -32768, 32767)
+            excess = max(excess, float(np.max(np.abs(d - clipped) / limit)))
+            may = may or bool(np.any(part > rb.PACK_SAT_FROM - near))
+            must = must or bool(np.any(part > rb.PACK_SAT_FROM + near))
+        dut = decoded[0::2] + 1j * decoded[1::2]
+        return dut, excess, (must, may)
+
+    def counters(self):
+        if not self.dump.counters:
+            return
+        for index, name in enumerate(rm.COUNTERS):
+            got = self.dump.counters[index]
+            if index in self.dump.expect:
+                want = self.dump.expect[index]
+            elif name in self.case.expect_counters:
+                want = self.case.expect_counters[name]
+            else:
+                continue
+            if got != want:
+                self.fail("counter %s: %d, expected %d" % (name, got, want))
+
+
+# REPORT
+
+
+def report(checker):
+    print("%-4s %-4s %8s %10s  %-28s %10s  %s" % ("car", "ant", "symbols", "SNR (dB)", "at",
+                                                 "err/bound", "at"))
+    for (car, ant), tally in sorted(checker.tallies.items()):
+        if not tally.symbols:
+            continue
+        print("%-4d %-4d %8d %10.2f  %-28s %10.3f  %s" % (
+            car, ant, tally.symbols, tally.worst_snr, tally.worst_snr_at, tally.worst_ratio,
+            tally.worst_ratio_at))
+    if checker.prach_checked:
+        print("%-4s %-4s %8s %10s  %-28s %10s  %8s %9s" % (
+            "car", "ant", "PRACH", "SNR (dB)", "at", "err/bound", "detected", "peak (dB)"))
+        for (car, ant), tally in sorted(checker.prach_tallies.items()):
+            if not tally.count:
+                continue
+            print("%-4d %-4d %8d %10.2f  %-28s %10.3f  %8d %9.1f" % (
+                car, ant, tally.count, tally.worst_snr, tally.worst_snr_at, tally.worst_ratio,
+                tally.detected, tally.worst_peak_db))
+    print("%d slots, %d antenna blocks and %d PRACH blocks checked"
+          % (len(checker.dump.slots), checker.checked, checker.prach_checked))
+    for text in checker.failures[:MAX_LISTED]:
+        print("FAIL: %s" % text)
+    if len(checker.failures) > MAX_LISTED:
+        print("... %d more failures" % (len(checker.failures) - MAX_LISTED))
+
+
+def check(rundir):
+    """Failure lines of one run folder, and the checker for its report."""
+    case = rm.Case.load(rundir)
+    adc = rm.read_adc(os.path.join(rundir, "adc.hex"))
+    if adc.shape[0] != case.adc_lines:
+        raise rm.RxError("adc.hex has %d lines, case.json says %d" % (adc.shape[0], case.adc_lines))
+    skips, _ = rm.read_cadence(os.path.join(rundir, "cadence.txt"))
+    dump = parse_slots(os.path.join(rundir, "slots.txt"))
+    model = rm.RxModel(case, adc, skips)
+    checker = Checker(case, model, dump)
+    checker.run()
+    return checker
+
+
+def main(argv=None):
+    argv = sys.argv[1:] if argv is None else argv
+    if len(argv) != 1:
+        print("usage: check_rx.py RUNDIR")
+        print("RESULT: FAIL")
+        return 2
+    try:
+        checker = check(argv[0])
+    except (rm.RxError, OSError, KeyError, ValueError) as error:
+        print("FAIL: %s" % error)
+        print("RESULT: FAIL")
+        return 1
+    report(checker)
+    if checker.failures:
+        print("RESULT: FAIL")
+        return 1
+    print("RESULT: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
