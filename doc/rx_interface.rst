@@ -260,10 +260,14 @@ ring full at a slot start                          no write for that slot on any
 slot data larger than its block or slot stride     no write for that slot, interrupt                          slot size
 no free page when a window needs one               the window is dropped and its pages freed; the slot is     overrun
                                                    written with that antenna lost and its block not written
+no room in the job queue when a symbol's windows   the symbol is not received on any antenna of the           overrun
+open (long write stall)                            carrier, no slot, one count per antenna
 AXI write error on data                            slot completed, that antenna's status bus error            bus error
 AXI write error on a header                        PROD not advanced, ring ERROR, RXR_ERR_SLOT set            bus error
 no free page when a PRACH capture needs one        the capture of that stream is dropped; the PRACH slot is   overrun
                                                    written with that antenna lost
+no room in the PRACH job queue when a              the repetition is not captured on any antenna of the       overrun
+repetition starts (long write stall)               carrier, no PRACH slot, one count per antenna
 PRACH occasion while the carrier's previous one    the occasion is skipped                                    PRACH skip
 runs
 ADC cadence broken                                 zero sample in its slot                                    cadence

@@ -11,6 +11,8 @@ module tba_prach
     input  rx_beat_t             i_beat,
     input  logic                 i_occ_valid,
     input  prach_rec_t           i_occ,
+    // free entries of the PRACH job queue
+    input  logic [$clog2(RX_PRACH_QUEUE+1)-1:0] i_prach_room,
     // page takes
     output logic                 o_take,
     input  logic                 i_page_ready,
@@ -539,6 +541,7 @@ module tba_prach
       .i_smp_valid   (smp_valid_r),
       .i_smp_stream  (smp_stream_r),
       .i_smp_iq      (smp_iq_r),
+      .i_prach_room  (i_prach_room),
       .o_take        (o_take),
       .i_page_ready  (i_page_ready),
       .i_page        (i_page),

@@ -23,7 +23,7 @@ package tba_rx_pkg;
 
   // JOB QUEUES
   localparam int unsigned RX_SYM_QUEUE = 16;
-  localparam int unsigned RX_PRACH_QUEUE = 8;
+  localparam int unsigned RX_PRACH_QUEUE = 16;
 
   // SLOT FORMAT (bytes)
   localparam int unsigned HDR_BYTES = 64;

@@ -79,6 +79,8 @@ module tba_rx_top
   logic [N_ANT-1:0]                      meter_clr_clip;
   logic [RX_PAGE_W:0]                    free_cnt;
   logic [RX_PAGE_W:0]                    free_min;
+  logic [$clog2(RX_SYM_QUEUE+1)-1:0]     sym_room;
+  logic [$clog2(RX_PRACH_QUEUE+1)-1:0]   prach_room;
 
   // TIME BASE
   logic                                  locked;
@@ -267,6 +269,7 @@ module tba_rx_top
       .i_beat         (ddc_beat),
       .i_rec_valid    (rec_valid),
       .i_rec          (rec),
+      .i_sym_room     (sym_room),
       .o_take         (win_take),
       .i_page_ready   (page_ready),
       .i_page         (page),
@@ -307,6 +310,7 @@ module tba_rx_top
       .i_beat         (ddc_beat),
       .i_occ_valid    (prach_rec_valid),
       .i_occ          (prach_rec),
+      .i_prach_room   (prach_room),
       .o_take         (prach_take),
       .i_page_ready   (prach_page_ready),
       .i_page         (page),
@@ -350,6 +354,8 @@ module tba_rx_top
       .o_prach_ret_ready (prach_ret_ready),
       .i_free_valid      (pack_free_valid),
       .i_free_page       (pack_free_page),
+      .o_sym_room        (sym_room),
+      .o_prach_room      (prach_room),
       .o_free_cnt        (free_cnt),
       .o_free_min        (free_min),
       .o_busy            (sched_busy)

@@ -3,37 +3,40 @@ module tba_rxsched
   import tba_pkg::*;
   import tba_rx_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_flush,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_flush,
     // finished windows and captures
-    input  logic                    i_sym_job_valid,
-    input  rx_job_t                 i_sym_job,
-    input  logic                    i_prach_job_valid,
-    input  rx_job_t                 i_prach_job,
+    input  logic                                   i_sym_job_valid,
+    input  rx_job_t                                i_sym_job,
+    input  logic                                   i_prach_job_valid,
+    input  rx_job_t                                i_prach_job,
     // FFT
-    output logic                    o_job_valid,
-    output rx_job_t                 o_job,
-    input  logic                    i_job_ready,
+    output logic                                   o_job_valid,
+    output rx_job_t                                o_job,
+    input  logic                                   i_job_ready,
     // page takes of the window and PRACH units
-    input  logic                    i_win_take,
-    input  logic                    i_prach_take,
-    output logic                    o_page_ready,
-    output logic    [RX_PAGE_W-1:0] o_page,
+    input  logic                                   i_win_take,
+    input  logic                                   i_prach_take,
+    output logic                                   o_page_ready,
+    output logic    [               RX_PAGE_W-1:0] o_page,
     // page returns
-    input  logic                    i_win_ret_valid,
-    input  logic    [RX_PAGE_W-1:0] i_win_ret_page,
-    output logic                    o_win_ret_ready,
-    input  logic                    i_prach_ret_valid,
-    input  logic    [RX_PAGE_W-1:0] i_prach_ret_page,
-    output logic                    o_prach_ret_ready,
+    input  logic                                   i_win_ret_valid,
+    input  logic    [               RX_PAGE_W-1:0] i_win_ret_page,
+    output logic                                   o_win_ret_ready,
+    input  logic                                   i_prach_ret_valid,
+    input  logic    [               RX_PAGE_W-1:0] i_prach_ret_page,
+    output logic                                   o_prach_ret_ready,
     // page frees of the packer
-    input  logic                    i_free_valid,
-    input  logic    [RX_PAGE_W-1:0] i_free_page,
+    input  logic                                   i_free_valid,
+    input  logic    [               RX_PAGE_W-1:0] i_free_page,
+    // free queue entries
+    output logic    [  $clog2(RX_SYM_QUEUE+1)-1:0] o_sym_room,
+    output logic    [$clog2(RX_PRACH_QUEUE+1)-1:0] o_prach_room,
     // status
-    output logic    [  RX_PAGE_W:0] o_free_cnt,
-    output logic    [  RX_PAGE_W:0] o_free_min,
-    output logic                    o_busy
+    output logic    [                 RX_PAGE_W:0] o_free_cnt,
+    output logic    [                 RX_PAGE_W:0] o_free_min,
+    output logic                                   o_busy
 );
 
   localparam int unsigned JOB_W = $bits(rx_job_t);
@@ -144,6 +147,26 @@ module tba_rxsched
 
   assign o_job_valid = out_valid_r && !drain_r;
   assign o_job = out_job_r;
+
+  // QUEUE ROOM
+  // Free entries as the queues stood at the start of the cycle, so a push
+  // shows in the room two cycles later. The window and PRACH units hold
+  // their promise of an entry until then.
+  logic [  SYM_CNT_W-1:0] sym_room_r;
+  logic [PRACH_CNT_W-1:0] prach_room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sym_room_r   <= SYM_CNT_W'(RX_SYM_QUEUE);
+      prach_room_r <= PRACH_CNT_W'(RX_PRACH_QUEUE);
+    end else begin
+      sym_room_r   <= SYM_CNT_W'(RX_SYM_QUEUE) - sym_count;
+      prach_room_r <= PRACH_CNT_W'(RX_PRACH_QUEUE) - prach_count;
+    end
+  end
+
+  assign o_sym_room   = sym_room_r;
+  assign o_prach_room = prach_room_r;
 
   // RETURN MERGE
   // Window returns come first because a window cannot reuse a page slot

@@ -3,31 +3,33 @@ module tba_rxwin
   import tba_pkg::*;
   import tba_rx_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_flush,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_flush,
     // down-converted streams and symbol records
-    input  rx_beat_t                 i_beat,
-    input  logic                     i_rec_valid,
-    input  rx_rec_t                  i_rec,
+    input  rx_beat_t                              i_beat,
+    input  logic                                  i_rec_valid,
+    input  rx_rec_t                               i_rec,
+    // free entries of the symbol job queue
+    input  logic     [$clog2(RX_SYM_QUEUE+1)-1:0] i_sym_room,
     // page takes
-    output logic                     o_take,
-    input  logic                     i_page_ready,
-    input  logic     [RX_PAGE_W-1:0] i_page,
+    output logic                                  o_take,
+    input  logic                                  i_page_ready,
+    input  logic     [             RX_PAGE_W-1:0] i_page,
     // page returns of dropped windows and of a flush
-    output logic                     o_ret_valid,
-    output logic     [RX_PAGE_W-1:0] o_ret_page,
-    input  logic                     i_ret_ready,
+    output logic                                  o_ret_valid,
+    output logic     [             RX_PAGE_W-1:0] o_ret_page,
+    input  logic                                  i_ret_ready,
     // pool writes
-    output logic                     o_pool_we,
-    output logic     [RX_PAGE_W-1:0] o_pool_page,
-    output logic     [          7:0] o_pool_addr,
-    output cplx16_t                  o_pool_wdata,
+    output logic                                  o_pool_we,
+    output logic     [             RX_PAGE_W-1:0] o_pool_page,
+    output logic     [                       7:0] o_pool_addr,
+    output cplx16_t                               o_pool_wdata,
     // finished windows
-    output logic                     o_job_valid,
-    output rx_job_t                  o_job,
-    output logic                     o_busy,
-    output rx_evt_t                  o_evt
+    output logic                                  o_job_valid,
+    output rx_job_t                               o_job,
+    output logic                                  o_busy,
+    output rx_evt_t                               o_evt
 );
 
   // A stream asks for the page of its next window part this many samples
@@ -35,6 +37,7 @@ module tba_rxwin
   localparam int unsigned PREFETCH = 16;
   localparam int unsigned SLOT_W = $clog2(PAGES_PER_SYM);
   localparam int unsigned DIST_W = TS_IDX_W + 1;
+  localparam int unsigned ROOM_W = $clog2(RX_SYM_QUEUE + 1);
 
   // INPUT REGISTERS
   rx_beat_t beat_r;
@@ -84,6 +87,12 @@ module tba_rxwin
   logic [N_CAR-1:0] rec_wr_nxt;
   logic rec_full;
 
+  // Admission of each record entry, decided once for the carrier's four streams
+  logic [N_CAR-1:0][1:0] decided_r;
+  logic [N_CAR-1:0][1:0] admitted_r;
+  logic [N_CAR-1:0][1:0] decided_nxt;
+  logic [N_CAR-1:0][1:0] admitted_nxt;
+
   assign rec_full = rec_wait_r[rec_in_r.car][rec_wr_r[rec_in_r.car]] != '0;
 
   always_ff @(posedge i_clk) begin
@@ -102,6 +111,9 @@ module tba_rxwin
   logic                   count_ok;
   logic    [TS_IDX_W-1:0] idx;
   logic                   start;
+  logic                   start_ok;
+  logic                   start_new;
+  logic                   refuse;
   logic                   in_win;
   logic    [  NFFT_W-1:0] pos;
   logic                   close;
@@ -117,7 +129,10 @@ module tba_rxwin
   assign count_ok = beat_r.aligned && (beat_r.sof || count_ok_r[stream]);
   assign idx = beat_r.sof ? '0 : next_idx_r[stream];
   assign start = count_ok && rec_waiting && (idx == rec.win_start);
-  assign in_win = beat_r.valid && !flush_r && (start || open_r[stream]);
+  assign start_ok = beat_r.valid && !flush_r && start;
+  assign start_new = start_ok && !decided_r[carrier][entry];
+  assign refuse = start_ok && !(decided_r[carrier][entry] && admitted_r[carrier][entry]);
+  assign in_win = beat_r.valid && !flush_r && ((start && !refuse) || open_r[stream]);
   assign pos = start ? '0 : pos_r[stream];
   assign close = in_win && (pos == NFFT_W'(NFFT - 1));
   assign arm_check = beat_r.valid && !flush_r && !in_win && rec_waiting && count_ok;
@@ -128,6 +143,7 @@ module tba_rxwin
   // least two cycles later, so the armed request is never late for it.
   logic                arm_valid_r;
   logic [STREAM_W-1:0] arm_stream_r;
+  logic                arm_entry_r;
   logic [  DIST_W-1:0] arm_dist_r;
   logic                arm_near;
 
@@ -141,11 +157,38 @@ module tba_rxwin
 
   always_ff @(posedge i_clk) begin
     arm_stream_r <= stream;
+    arm_entry_r  <= entry;
     arm_dist_r   <= {1'b0, rec.win_start} - {1'b0, idx};
   end
 
   assign arm_near = arm_valid_r && !flush_r && !arm_dist_r[DIST_W-1] && (arm_dist_r != '0)
       && (arm_dist_r <= DIST_W'(PREFETCH));
+
+  // ADMISSION
+  // The first stream of a record to come near its window decides for the
+  // whole carrier: the record needs room for its four jobs in the symbol
+  // queue beside the jobs promised to records admitted before it. A record
+  // that is refused takes no page and gives no job on any stream.
+  logic              arm_car;
+  logic              arm_decide;
+  logic              room_ok;
+  logic              arm_admit;
+  logic              arm_go;
+  logic [ROOM_W-1:0] promised_r;
+  logic [ROOM_W-1:0] promised_nxt;
+  logic              pushed_r;
+  logic              job_valid_r;
+
+  assign arm_car = stream_car(arm_stream_r);
+  assign room_ok = {1'b0, i_sym_room} >= ({1'b0, promised_r} + (ROOM_W + 1)'(N_ANT));
+
+  // A start that finds its record undecided refuses it, also against an arm
+  // of the same record in that cycle
+  assign arm_decide = arm_near && !decided_r[arm_car][arm_entry_r]
+      && !(start_new && (carrier == arm_car) && (entry == arm_entry_r));
+  assign arm_admit = arm_decide && room_ok;
+  assign arm_go = arm_near && (arm_admit
+      || (decided_r[arm_car][arm_entry_r] && admitted_r[arm_car][arm_entry_r]));
 
   // PAGES
   // A window asks for the page of its next part, and a stream near its
@@ -163,7 +206,7 @@ module tba_rxwin
         && pos[NFFT_W-1:8] != SLOT_W'(PAGES_PER_SYM - 1)) begin
       want[stream] = 1'b1;
     end
-    if (arm_near) begin
+    if (arm_go) begin
       want[arm_stream_r] = 1'b1;
     end
   end
@@ -203,6 +246,9 @@ module tba_rxwin
     ptr_nxt      = ptr_r;
     rec_wait_nxt = rec_wait_r;
     rec_wr_nxt   = rec_wr_r;
+    decided_nxt  = decided_r;
+    admitted_nxt = admitted_r;
+    promised_nxt = promised_r - ROOM_W'(pushed_r);
 
     if (beat_r.valid && !flush_r) begin
       count_ok_nxt[stream] = count_ok;
@@ -219,18 +265,41 @@ module tba_rxwin
       end
     end
 
+    // A refused stream passes its window start and moves to the next record
+    if (refuse) begin
+      ptr_nxt[stream] = !entry;
+      rec_wait_nxt[carrier][entry][antenna] = 1'b0;
+    end
+
     if (rec_valid_r && !flush_r && !rec_full) begin
       rec_wait_nxt[rec_in_r.car][rec_wr_r[rec_in_r.car]] = '1;
       rec_wr_nxt[rec_in_r.car] = !rec_wr_r[rec_in_r.car];
+      decided_nxt[rec_in_r.car][rec_wr_r[rec_in_r.car]] = 1'b0;
+      admitted_nxt[rec_in_r.car][rec_wr_r[rec_in_r.car]] = 1'b0;
     end
 
-    // A flush forgets the records
+    if (arm_decide) begin
+      decided_nxt[arm_car][arm_entry_r]  = 1'b1;
+      admitted_nxt[arm_car][arm_entry_r] = room_ok;
+    end
+    if (start_new) begin
+      decided_nxt[carrier][entry] = 1'b1;
+    end
+    if (arm_admit) begin
+      promised_nxt = promised_nxt + ROOM_W'(N_ANT);
+    end
+
+    // A flush forgets the records and their promises. A job pushed in its
+    // first cycle keeps its entry until the room shows it.
     if (flush_r) begin
       count_ok_nxt = '0;
       open_nxt     = '0;
       ptr_nxt      = '0;
       rec_wait_nxt = '0;
       rec_wr_nxt   = '0;
+      decided_nxt  = '0;
+      admitted_nxt = '0;
+      promised_nxt = ROOM_W'(job_valid_r);
     end
   end
 
@@ -242,6 +311,10 @@ module tba_rxwin
       rec_wait_r <= '0;
       rec_wr_r   <= '0;
       pos_r      <= '0;
+      decided_r  <= '0;
+      admitted_r <= '0;
+      promised_r <= '0;
+      pushed_r   <= 1'b0;
     end else begin
       count_ok_r <= count_ok_nxt;
       open_r     <= open_nxt;
@@ -249,6 +322,10 @@ module tba_rxwin
       rec_wait_r <= rec_wait_nxt;
       rec_wr_r   <= rec_wr_nxt;
       pos_r      <= pos_nxt;
+      decided_r  <= decided_nxt;
+      admitted_r <= admitted_nxt;
+      promised_r <= promised_nxt;
+      pushed_r   <= job_valid_r;
     end
   end
 
@@ -261,7 +338,6 @@ module tba_rxwin
   logic [RX_PAGE_W-1:0] pool_page_r;
   logic [7:0] pool_addr_r;
   cplx16_t pool_wdata_r;
-  logic    job_valid_r;
   rx_job_t job_r;
   rx_evt_t evt_r;
   logic    busy_r;
@@ -276,7 +352,7 @@ module tba_rxwin
       pool_we_r     <= write;
       job_valid_r   <= close;
       evt_r         <= '0;
-      evt_r.overrun <= drop;
+      evt_r.overrun <= drop || refuse;
       busy_r        <= (open_r != '0) || pages_busy || job_valid_r;
     end
   end
@@ -329,6 +405,38 @@ module tba_rxwin
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_beat.valid && beat_r.valid) |-> (i_beat.stream != beat_r.stream))
   else $error("tba_rxwin: stream %0d beats in two consecutive cycles", $sampled(i_beat.stream));
+
+  a_start_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_ok |-> decided_r[carrier][entry])
+  else
+    $error(
+        "tba_rxwin: stream %0d window starts before its record was admitted or refused",
+        $sampled(
+            stream
+        )
+    );
+
+  a_promise_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) promised_r <= i_sym_room)
+  else
+    $error(
+        "tba_rxwin: %0d job entries promised with %0d free",
+        $sampled(
+            promised_r
+        ),
+        $sampled(
+            i_sym_room
+        )
+    );
+
+  a_promise_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pushed_r |-> (promised_r != '0))
+  else $error("tba_rxwin: job pushed without a promised entry");
+
+  c_refuse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) arm_decide && !room_ok);
+  c_refuse_beside_promise :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) arm_decide && !room_ok && promised_r != '0);
 
 `endif
 

@@ -48,6 +48,7 @@ Port                Dir   Type         Meaning
 ``i_beat``          in    rx_beat_t    one stream sample from the down-converter
 ``i_rec_valid``     in    1            an uplink symbol record in ``i_rec``
 ``i_rec``           in    rx_rec_t     carrier, tag, CP type, window start and frame settings
+``i_sym_room``      in    5            free entries of the symbol job queue, ``o_sym_room``
 ``o_take``          out   1            the unit takes ``i_page``, only while ``i_page_ready``
 ``i_page_ready``    in    1            a page is offered in ``i_page``
 ``i_page``          in    7            the offered page
@@ -94,12 +95,23 @@ delay. A stream thus holds the pages of its started parts and at most one
 more, and never a page for a window whose part is further than 16 samples
 away.
 
+Every record is admitted or refused once for all four streams of its
+carrier, when the first of them asks for the page of part 0 (16 samples
+before ``win_start``). The record is admitted if ``i_sym_room`` less the
+entries promised to admitted records is at least four. Each admitted record
+promises four entries, and each job it pushes gives one back in the cycle
+after the push, when ``i_sym_room`` already counts the job. A refused record
+takes no page and gives no job. Each of its streams passes its window start
+without writing, and ``o_evt.overrun`` is high for one cycle there, so the
+record counts four overruns. A stream whose window start comes before its
+record was decided treats the record as refused, and an assertion flags it.
+
 When a part starts and its stream has no page, the window is dropped. Its
 pages go back through ``o_ret_*``, one per cycle, ``o_evt.overrun`` is high
 for one cycle, and the stream writes nothing more of this window. At the
 window's end the unit still pushes its job, with ``lost`` = 1 and every page
-field zero, so every record gives exactly one job per stream. A page that
-arrives in the very cycle a part starts is used at once.
+field zero, so every admitted record gives exactly one job per stream. A page
+that arrives in the very cycle a part starts is used at once.
 
 Timing: a beat in ``i_beat`` in cycle t is written to the pool by
 ``o_pool_we`` in cycle t + 2, and the beat of sample 2047 pushes the job in
@@ -110,7 +122,8 @@ carries ``prach`` = 0, ``sat`` = 0, the stream, the record's tag (``sfn``,
 
 Flush: from the cycle after ``i_flush`` rises, every open window is closed
 without a job, every page it holds and every page taken ahead go back through
-``o_ret_*``, the records are dropped and every index is invalid. A beat in
+``o_ret_*``, the records and their promises are dropped and every index is
+invalid. A beat in
 the cycle of the rise is ignored, and a window whose last sample came in the
 cycle before still pushes its job, which the scheduler then drops.
 ``o_busy`` stays high until the last page has been taken back. From the cycle
@@ -141,13 +154,15 @@ Port                       Dir   Type         Meaning
 ``i_prach_ret_*``          in    1, 7         page return of the PRACH unit
 ``o_prach_ret_ready``      out   1            the return is taken
 ``i_free_valid``           in    1            the packer frees ``i_free_page``, no back-pressure
+``o_sym_room``             out   5            free entries of the symbol queue
+``o_prach_room``           out   4            free entries of the PRACH queue
 ``o_free_cnt``             out   8            free pages, the offered page included
 ``o_free_min``             out   8            fewest free pages since reset
 ``o_busy``                 out   1            a job is queued
 =========================  ====  ===========  ===================================================
 
-``o_job``, ``o_job_valid``, ``o_page``, ``o_page_ready``, the counts and
-``o_busy`` are registers. The return readies depend on the return valids and
+``o_job``, ``o_job_valid``, ``o_page``, ``o_page_ready``, the counts, the
+free entries and ``o_busy`` are registers. The return readies depend on the return valids and
 on ``i_free_valid`` in the same cycle.
 
 Symbol jobs wait in a queue of RX_SYM_QUEUE = 16 and PRACH jobs in a queue of
@@ -186,17 +201,43 @@ nothing is queued.
 count. ``o_free_min`` starts at RX_N_PAGE at reset and follows every new
 low, so RX_N_PAGE - ``o_free_min`` is the high-water mark of the pool.
 
-The queues never overflow in service, and each asserts it. Eight symbol jobs
-finish together at most, and the windows of one stream finish at least 2,081
-samples (33,296 cycles) apart: a window is 2,048 samples, and the gap to the
-next one is the next CP less any rise of FFT_ADV at a frame start, at least
-160 - 127 = 33 samples. The FFT takes a job every 2,048 cycles, so eight
-symbol jobs and one PRACH job in front of them have gone in 18,437 cycles,
-well before the next eight arrive. A packer that needs up to 1,200 + 983
-cycles per job, back-pressure included, falls behind by at most 135 cycles a
-job, which the FFT's retire queue of four jobs absorbs over a burst. PRACH jobs come eight per occasion at most, and
-the next occasion of a carrier finishes at least a repetition (24,576 Ts,
-393,216 cycles) later.
+``o_sym_room`` and ``o_prach_room`` are RX_SYM_QUEUE and RX_PRACH_QUEUE
+less the jobs in each queue at the start of the cycle before, so a push shows
+two cycles later and a job in the output register does not count. A lost job
+takes an entry like any other. A long stop of the write channel backs the
+FFT's completions up until the FFT takes no job, and the pool runs dry. A
+window that opened without pages still pushes its lost job, so a queue that
+took every record would overflow after a long enough stop, eight jobs a
+symbol. No depth covers a stop of any length, so the window unit and the
+PRACH unit admit a record or a repetition only when its four jobs are sure to
+find room (see the window unit and the PRACH capture). Each unit is the only
+one to push into its queue, and it counts the entries it has promised. A
+record is admitted only if the free entries less the promised ones leave
+four, and a promise is given back only once the free entries count the
+pushed job, so the queued and promised jobs together never exceed the depth.
+The queue therefore cannot overflow, whatever the write channel does, and
+the units assert that the promised entries never exceed the free ones.
+
+In service no symbol record is refused. Eight symbol jobs finish together at most,
+and the windows of one stream finish at least 2,081 samples (33,296 cycles)
+apart: a window is 2,048 samples, and the gap to the next one is the next CP
+less any rise of FFT_ADV at a frame start, at least 160 - 127 = 33 samples.
+The FFT takes a job every 2,048 cycles, so eight symbol jobs and one PRACH
+job in front of them have gone in 18,437 cycles, well before the next eight
+arrive. A packer that needs up to 1,200 + 983 cycles per job, back-pressure
+included, falls behind by at most 135 cycles a job, which the FFT's retire
+queue of four jobs absorbs over a burst. When the next records are decided,
+17 samples or more after the last windows ended, at most seven jobs wait
+behind the output register, which leaves nine free entries for the eight
+that both carriers promise.
+
+PRACH jobs come four per carrier and repetition, and the next occasion of a
+carrier finishes at least a repetition (24,576 Ts, 393,216 cycles) later.
+Repetition 1 of formats 2 and 3 is decided eight capture samples before it
+starts, while the jobs of repetition 0 are still promised. With
+RX_PRACH_QUEUE = 8 it is therefore refused whenever the other carrier's
+repetition also holds its four entries, for example with formats 2 or 3 on
+both carriers in one subframe.
 
 Page checks
 ~~~~~~~~~~~
@@ -215,7 +256,10 @@ Assertions in the RTL check every rule that keeps a page in one place:
 - ``tba_rxwin``: every page the unit holds sits in one place only (a part, a
   page taken ahead, a slot owing its return, or the return register), a part
   never reuses a slot that still holds or owes a page, takes only with a
-  ready page, and records and beats keep their input rules.
+  ready page, and records and beats keep their input rules. The promised
+  entries never exceed ``i_sym_room``, every push gives back a promise, and
+  no window starts before its record was decided. ``tba_prach_cap`` checks
+  the same for its repetitions against ``i_prach_room``.
 - ``tba_pool``: one access per page and cycle, and pages within the pool.
 
 The checker ``dv/rxtop/tba_rx_pool_sva.sv`` follows each page through the
@@ -322,10 +366,20 @@ page after its last read. A PRACH model takes four pages when the window unit
 does not take, writes a capture when the window unit does not write, and
 either pushes a PRACH job or returns the pages.
 
-Every test checks that each record gives one job per stream in window-finish
-order, with the record's fields, that every sample of every job is right on
-both ports, that every page of the pool is free at the end, and that no
-window is lost except where frees are held.
+The testbench decides every record by the rule above from its own count of
+queued and promised symbol jobs (jobs counted at their window's end and when
+the FFT takes them, and the output register's job seen on ``o_job``). A push
+moves an entry from promised to queued and leaves the sum alone, so the
+testbench fails a run only where a take, or a push into an empty output
+register, comes so near a decision that the count could be off by one and
+change it. Every test checks that each admitted record gives one job per
+stream in window-finish order, with the record's fields, that a refused
+record gives none and holds no page at its window start, that the overrun
+events are the lost jobs plus four per refused record, that ``o_sym_room``
+is the depth less the modelled queue whenever no push or take is near, that
+every sample of every job is right on both ports, that every page of the
+pool is free at the end, and that no window is lost or refused except where
+frees are held or the FFT stops.
 
 ===============  =============================================================  ==================
 Test             Case                                                           High-water (pages)
@@ -346,6 +400,16 @@ flush            flush with open windows, pages taken ahead, seven queued jobs  
                  returns
 reset            reset in mid-traffic, a frame start and a record in the first  72
                  cycle after it, then a full frame
+stall            the FFT takes nothing for five symbols, then five jobs, then   112
+                 all: whole records refused with four overruns each, one
+                 carrier admitted beside the other's promise and the other
+                 refused, lost windows as the pool runs dry, no refusal or
+                 loss in the last frame. The FFT takes no job near a decision
+race             as stall, but carrier 1's windows start one sample after the   112
+                 CP (outside the timer's range) and stream 7 comes last in the
+                 period, so carrier 0 decides in the cycle after carrier 1's
+                 last push. The FFT is let take jobs until six are held, so
+                 one such decision is one entry short and must refuse
 ===============  =============================================================  ==================
 
 The high-water marks are those of the listed seeds in both simulators. They

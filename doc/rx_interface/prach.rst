@@ -96,6 +96,7 @@ Port                  Dir   Type         Meaning
 ``i_rst_n``           in    1            synchronous reset, active low
 ``i_flush``           in    1            level: stop every capture, return every page
 ``i_lock``            in    1            one-cycle strobe of the time base at a lock
+``i_prach_room``      in    5            free entries of the PRACH job queue
 ``i_beat``            in    rx_beat_t    the DDC output, one stream sample every second cycle
 ``i_occ_valid``       in    1            an occasion record in this cycle
 ``i_occ``             in    prach_rec_t  the record
@@ -246,8 +247,18 @@ capture of that repetition is dropped: the pages it holds are given back
 through ``o_ret_*``, its later samples of the repetition are not written, one
 ``overrun`` event is counted, and at the end of the repetition a job with
 ``lost`` = 1 and no pages still leaves. The next repetition (formats 2 and 3)
-starts afresh. Each stream and repetition of a taken occasion thus gives
-exactly one job, in the order of the repetitions.
+starts afresh. Each stream and admitted repetition of a taken occasion thus
+gives exactly one job, in the order of the repetitions.
+
+A repetition is admitted for all four streams of its carrier at once, when
+its first page is asked for, only if ``i_prach_room`` less the entries already
+promised to admitted repetitions that have not pushed their jobs leaves room
+for four jobs. A repetition that is not admitted takes no page, writes
+nothing and gives no job on any of the four streams, so no PRACH slot is
+written for it, and it counts one ``overrun`` per stream. The occasion goes on
+and ends as usual. The queue therefore never overflows, however long the
+write channel stalls. The queue holds 16 jobs, which admits both repetitions
+of formats 2 and 3 on both carriers while the FFT is busy with symbol jobs.
 
 A job leaves in the cycle after the write of its last sample is taken, with
 

@@ -4,7 +4,10 @@
 The model follows the PRACH section of the receive specification: the occasion's NCO from its
 first CP sample, mix down, the two half-bands, the decimator by six for formats 0 to 3, and the
 capture of each repetition's 1,024 samples. Which occasions run and which are skipped follows
-the specification's rule in stream samples. Every captured sample must lie within the specified
+the specification's rule in stream samples. Which repetitions are admitted follows the queue rule:
+when a carrier's first stream asks for the first page of a repetition, the free entries of the
+testbench's PRACH queue less the entries promised to admitted repetitions that have not pushed
+their jobs must leave room for four jobs. Every captured sample must lie within the specified
 error bound of the model, every expected job must appear once, and the event counts must match.
 """
 import pathlib
@@ -32,6 +35,11 @@ GUARD = 400  # stream samples after a sequence end where the skip decision depen
 FLUSH_GRACE = 2  # cycles after a flush or reset starts in which a job may still leave
 MAX_MEAN = 0.06  # LSB, mean error over a run
 MAX_REPORTED = 20
+PREFETCH = 8  # 7.68 Msps samples from a first page request to the first capture event
+WANT_AT = 1016  # capture sample of repetition 0 that asks for repetition 1's first page
+DECIDE_SPAN = {"first": 40, "next": 60}  # stream samples after the earliest decision sample
+QUIET = 4  # cycles around a decision in which the queue must not change
+JOBS_PER_REP = 4
 
 
 def full_h6():
@@ -60,12 +68,17 @@ class Occasion:
         self.seen = set()
         self.cancelled = None  # edge of a flush or reset that ended it
         self.models = {}
+        self.admitted = {}  # repetition -> admitted
 
 
 class Capture:
     def __init__(self, path):
         self.test = ""
         self.samples = {}  # j -> (idx, sof, aligned, complex per stream)
+        self.sample_edge = {}  # j -> edge of the sample's round
+        self.depth = None
+        self.pops = []  # edges of jobs taken from the queue
+        self.empties = []  # edges at which the queue was emptied
         self.records = []
         self.jobs = []  # (edge, fields, data or None)
         self.events = []  # (edge, skip, overrun, sat, other)
@@ -85,6 +98,7 @@ class Capture:
             if kind == "B":
                 iq = np.array(numbers[5::2], dtype=float) + 1j * np.array(numbers[6::2], dtype=float)
                 self.samples[numbers[0]] = (numbers[2], numbers[3], numbers[4], iq)
+                self.sample_edge[numbers[0]] = numbers[1]
             elif kind == "O":
                 self.records.append(Occasion(numbers[0], numbers[1], numbers[2:12]))
             elif kind == "J":
@@ -99,6 +113,14 @@ class Capture:
                 self.events.append(tuple(numbers))
             elif kind in ("F", "R"):
                 self.cancels.append(numbers[0])
+                if kind == "R":
+                    self.empties.append(numbers[0])
+            elif kind == "K":
+                self.depth = numbers[0]
+            elif kind == "C":
+                self.pops.append(numbers[0])
+            elif kind == "Z":
+                self.empties.append(numbers[0])
             elif kind == "L":
                 self.locks.append(numbers[0])
             elif kind in ("G", "r", "P", "Q"):
@@ -215,6 +237,94 @@ def check_samples(report, where, got, value, bound):
         report.worst_snr = min(report.worst_snr, 10 * np.log10(power / noise))
 
 
+def edge_of(cap, j):
+    """Edge of stream sample j, or of the nearest logged sample after it."""
+    last = max(cap.sample_edge)
+    while j <= last:
+        if j in cap.sample_edge:
+            return cap.sample_edge[j]
+        j += 1
+    return None
+
+
+def decisions(cap, accepted):
+    """Earliest and latest edges at which each repetition of each occasion is admitted or
+    refused: the first-page request of repetition 0, and for formats 2 and 3 the request of
+    repetition 1's first page at capture sample WANT_AT of repetition 0."""
+    found = []
+    for occ in accepted:
+        fmt = occ.format
+        first_gap = CP[fmt] // 4 + (0 if fmt == 4 else 49)
+        spans = [(0, occ.cp_j + 4 * (first_gap - PREFETCH), DECIDE_SPAN["first"])]
+        if REPS[fmt] == 2:
+            spans.append((1, occ.cp_j + CP[fmt] + STEP[fmt] * WANT_AT + HALF_LENGTH - 15,
+                          DECIDE_SPAN["next"]))
+        for rep, j, span in spans:
+            lo = edge_of(cap, j)
+            hi = edge_of(cap, j + span)
+            if lo is None or hi is None:
+                continue
+            found.append((lo, hi, occ, rep))
+    found.sort(key=lambda d: (d[0], d[2].car))
+    return found
+
+
+def rep_start_edge(cap, occ, rep):
+    """Edge by which a repetition's first capture sample has reached the capture."""
+    fmt = occ.format
+    late = 15 if fmt == 4 else HALF_LENGTH
+    return edge_of(cap, occ.cp_j + CP[fmt] + rep * SEQ_TS[fmt] + late + 40)
+
+
+def admit(cap, report, accepted):
+    """Decides each repetition by the queue rule. Returns the refused repetitions whose overrun
+    events must have been counted."""
+    jobs = [(edge, fields[0] % 2, fields[4]) for edge, fields, _ in cap.jobs]
+    changes = sorted([e for e, _, _ in jobs] + cap.pops + cap.empties)
+
+    def owner(edge, car):
+        owners = [o for o in accepted if o.car == car and o.edge < edge]
+        return owners[-1] if owners else None
+
+    refused = 0
+    for lo, hi, occ, rep in decisions(cap, accepted):
+        where = f"occasion recorded at edge {occ.edge} (carrier {occ.car}) repetition {rep}"
+        if occ.cancelled is not None and occ.cancelled <= hi:
+            if occ.cancelled >= lo:
+                report.fail(f"{where}: flush or reset during its admission")
+            continue
+        if any(lo - QUIET <= e <= hi + QUIET for e in changes):
+            report.fail(f"{where}: the queue changes during its admission, the test cannot tell "
+                        f"the outcome")
+        since = max([e for e in cap.empties if e < lo], default=-1)
+        queued = sum(1 for e, _, _ in jobs if since < e < lo) - \
+            sum(1 for e in cap.pops if since < e < lo)
+        promised = 0
+        for other in accepted:
+            if other.cancelled is not None and other.cancelled < lo:
+                continue
+            for other_rep, taken in other.admitted.items():
+                if taken:
+                    pushed = sum(1 for e, c, r in jobs
+                                 if c == other.car and r == other_rep and e < lo
+                                 and owner(e, c) is other)
+                    promised += JOBS_PER_REP - pushed
+        ok = cap.depth - queued - promised >= JOBS_PER_REP
+        occ.admitted[rep] = ok
+        print(f"{where}: {cap.depth - queued} free, {promised} promised, "
+              f"{'admitted' if ok else 'refused'}")
+        if ok:
+            for a in range(4):
+                occ.expected.add((2 * a + occ.car, rep))
+            continue
+        start = rep_start_edge(cap, occ, rep)
+        if occ.cancelled is None or (start is not None and occ.cancelled > start + 400):
+            refused += 1
+        elif start is None or occ.cancelled > start - 400:
+            report.fail(f"{where}: flush or reset near the start of a refused repetition")
+    return refused
+
+
 def main():
     rundir = pathlib.Path(sys.argv[1])
     cap = Capture(rundir / "prach_capture.txt")
@@ -244,15 +354,15 @@ def main():
         if prev is not None and prev.end_j <= occ.cp_j < prev.end_j + GUARD:
             report.fail(f"record at edge {occ.edge} starts within {GUARD} samples of the last "
                         f"occasion's end, where the test cannot tell the outcome")
-        for a in range(4):
-            for rep in range(REPS[occ.format]):
-                occ.expected.add((2 * a + occ.car, rep))
         running[occ.car] = occ
         accepted.append(occ)
     for edge in cap.cancels:
         for occ in accepted:
-            if occ.cancelled is None and occ.edge < edge and occ.expected - occ.seen:
+            if occ.cancelled is None and occ.edge < edge:
                 occ.cancelled = edge
+    if cap.depth is None:
+        raise SystemExit("capture has no queue depth line")
+    refused = admit(cap, report, accepted)
 
     # JOBS
     lost = 0
@@ -270,7 +380,8 @@ def main():
                         f"edge {occ.cancelled}")
         if key not in occ.expected or key in occ.seen:
             report.fail(f"job at edge {edge}: stream {stream} repetition {symbol} not expected "
-                        f"from the occasion recorded at edge {occ.edge}")
+                        f"from the occasion recorded at edge {occ.edge}"
+                        f"{' (refused)' if occ.admitted.get(symbol) is False else ''}")
             continue
         occ.seen.add(key)
         if (sfn, subframe, n_rb, shift) != (occ.sfn, occ.subframe, occ.format, occ.shift):
@@ -304,8 +415,9 @@ def main():
         report.fail("events other than PRACH skip, overrun and PRACH saturation")
     if skip_events != skips:
         report.fail(f"{skip_events} skip events, {skips} occasions skipped")
-    if overrun_events != lost:
-        report.fail(f"{overrun_events} overrun events, {lost} lost jobs")
+    if overrun_events != lost + JOBS_PER_REP * refused:
+        report.fail(f"{overrun_events} overrun events, {lost} lost jobs and {refused} refused "
+                    f"repetitions")
     sure = 0
     maybe = 0
     for occ in accepted:
@@ -325,8 +437,9 @@ def main():
     if not sure <= sat_events <= sure + maybe:
         report.fail(f"{sat_events} saturation events, expected {sure} to {sure + maybe}")
 
-    print(f"{cap.test}: {len(accepted)} occasions, {skips} skipped, {len(cap.jobs)} jobs "
-          f"({lost} lost), {report.checked} samples checked, {sat_events} saturated, worst error "
+    print(f"{cap.test}: {len(accepted)} occasions, {skips} skipped, {refused} repetitions refused, "
+          f"{len(cap.jobs)} jobs ({lost} lost), {report.checked} samples checked, {sat_events} "
+          f"saturated, worst error "
           f"{report.worst_error:.3f} LSB ({report.worst_ratio:.3f} of its bound)")
     if report.count_stat:
         mean = report.sum_error / report.count_stat

@@ -12,6 +12,7 @@ module tb_prach;
   localparam int unsigned LEAD = 10;  // stream samples from a record to its first CP sample
   localparam int unsigned TAIL = 600;  // stream samples logged after a sequence ends
   localparam longint unsigned WATCHDOG = 8_000_000;
+  localparam int unsigned ROOM_W = $clog2(RX_PRACH_QUEUE + 1);
 
   // DUT
   logic                 clk = 1'b0;
@@ -21,6 +22,7 @@ module tb_prach;
   rx_beat_t             beat = '0;
   logic                 occ_valid = 1'b0;
   prach_rec_t           occ = '0;
+  logic [ROOM_W-1:0]    prach_room = ROOM_W'(RX_PRACH_QUEUE);
   logic                 take;
   logic                 page_ready = 1'b0;
   logic [RX_PAGE_W-1:0] page = '0;
@@ -47,6 +49,7 @@ module tb_prach;
       .i_beat       (beat),
       .i_occ_valid  (occ_valid),
       .i_occ        (occ),
+      .i_prach_room (prach_room),
       .o_take       (take),
       .i_page_ready (page_ready),
       .i_page       (page),
@@ -321,6 +324,17 @@ module tb_prach;
   int              writes_seen = 0;
   int              waits_seen = 0;
 
+  // PRACH JOB QUEUE
+  // The scheduler's queue of RX_PRACH_QUEUE jobs, emptied by an FFT that
+  // takes a job about every 2,048 cycles unless held. The free entries come
+  // from a register of the count, as in the scheduler, so a push shows two
+  // cycles later.
+  int              queued = 0;
+  bit              fft_hold = 1'b0;
+  longint unsigned fft_next = 0;
+  int              pops_seen = 0;
+  int              most_queued = 0;
+
   task automatic reset_pages(int count);
     n_pages = count;
     free_q.delete();
@@ -339,7 +353,28 @@ module tb_prach;
       page_ready <= 1'b0;
       ret_ready  <= 1'b0;
       pool_wready <= 1'b1;
+      prach_room <= ROOM_W'(RX_PRACH_QUEUE);
+      queued = 0;
     end else begin
+      // Job queue: free entries, then this cycle's push and pop
+      begin
+        bit pop;
+        pop = !fft_hold && queued > 0 && edge_now() >= fft_next;
+        prach_room <= ROOM_W'(int'(RX_PRACH_QUEUE) - queued);
+        if (job_valid === 1'b1 && queued == int'(RX_PRACH_QUEUE) && !pop) begin
+          errors++;
+          $error("edge %0d: job pushed into a full queue of %0d", edge_now(), RX_PRACH_QUEUE);
+        end
+        if (job_valid === 1'b1) queued++;
+        if (pop) begin
+          queued--;
+          pops_seen++;
+          fft_next = edge_now() + 2048 + $urandom_range(200);
+          if (fd != 0) $fdisplay(fd, "C %0d", edge_now());
+        end
+        if (queued > most_queued) most_queued = queued;
+      end
+
       // Page take
       if (take === 1'b1) begin
         if (!page_ready || free_q.size() == 0 || int'(page) != free_q[0]) begin
@@ -534,6 +569,8 @@ module tb_prach;
       end
     end
     flush <= 1'b0;
+    queued = 0;
+    if (fd != 0) $fdisplay(fd, "Z %0d", edge_now());
     @(posedge clk);
     in_flush = 1'b0;
     if (fd != 0) $fdisplay(fd, "G %0d", edge_now());
@@ -577,6 +614,7 @@ module tb_prach;
       fd = $fopen({dir, "/prach_capture.txt"}, "w");
       if (fd == 0) $fatal(1, "RESULT: FAIL (cannot write %s)", dir);
       $fdisplay(fd, "T %s", test_name);
+      $fdisplay(fd, "K %0d", RX_PRACH_QUEUE);
     end
 
     reset_pages(RX_N_PAGE);
@@ -627,6 +665,30 @@ module tb_prach;
         port_strict = 1'b1;
         plan(make_rec(0, 4, 0, 2, nco0, 11'h111));
         plan(make_rec(1, 0, 0, 2, nco1, 11'h222));
+      end
+      "queue": begin
+        // The FFT takes no PRACH job for five subframes. Carrier 1's format 0
+        // occasion is admitted, then repetition 0 of carrier 0's format 2 one
+        // beside its promise. Later repetitions find the queued and promised
+        // jobs and are refused once the queue is full (with eight entries
+        // already repetition 1 of the format 2 occasion). Once the FFT takes
+        // jobs again both carriers are captured.
+        wave      = WAVE_NOISE;
+        amplitude = 4000;
+        fft_hold  = 1'b1;
+        plan(make_rec(1, 0, 0, 50, nco1, 11'h2AD));
+        plan(make_rec(0, 2, 0, 50, nco0, 11'h155));
+        plan(make_rec(1, 0, 2, 50, nco1, 11'h0F0));
+        plan(make_rec(0, 0, 3, 50, nco0, 11'h2AA));
+        plan(make_rec(1, 0, 4, 50, nco1, 11'h111));
+        plan(make_rec(0, 0, 6, 50, nco0, 11'h2AA));
+        plan(make_rec(1, 1, 6, 50, nco1, 11'h3C3));
+        wait_sample(frame_first + 5 * SUBFRAME_TS + 9000);
+        if (queued != int'(RX_PRACH_QUEUE)) begin
+          errors++;
+          $error("%0d jobs queued while the FFT was held, expected a full queue", queued);
+        end
+        fft_hold = 1'b0;
       end
       "skip": begin
         // Format 1 lasts 45,600 Ts, so the occasion in subframe 1 meets it and is
@@ -709,8 +771,8 @@ module tb_prach;
       $fdisplay(fd, "X %0d", edge_now());
       $fclose(fd);
     end
-    $display("tb_prach %s: %0d jobs, %0d lost, %0d pool writes, %0d write waits", test_name,
-             jobs_seen, lost_seen, writes_seen, waits_seen);
+    $display("tb_prach %s: %0d jobs, %0d lost, %0d pool writes, %0d write waits, %0d taken from the queue, at most %0d queued",
+             test_name, jobs_seen, lost_seen, writes_seen, waits_seen, pops_seen, most_queued);
     if (jobs_seen == 0) begin
       errors++;
       $error("no job");

@@ -62,6 +62,8 @@ module tb_rxwin;
   logic [RX_PAGE_W-1:0]                  free_page;
   logic [RX_PAGE_W:0]                    free_cnt;
   logic [RX_PAGE_W:0]                    free_min;
+  logic [$clog2(RX_SYM_QUEUE+1)-1:0]     sym_room;
+  logic [$clog2(RX_PRACH_QUEUE+1)-1:0]   prach_room;
   logic                                  sched_busy;
   logic                                  done_valid;
   rx_job_t                               done_job;
@@ -92,6 +94,7 @@ module tb_rxwin;
       .i_beat       (beat),
       .i_rec_valid  (rec_valid),
       .i_rec        (rec),
+      .i_sym_room   (sym_room),
       .o_take       (win_take),
       .i_page_ready (page_ready),
       .i_page       (page),
@@ -131,6 +134,8 @@ module tb_rxwin;
       .o_prach_ret_ready (prach_ret_ready),
       .i_free_valid      (free_valid),
       .i_free_page       (free_page),
+      .o_sym_room        (sym_room),
+      .o_prach_room      (prach_room),
       .o_free_cnt        (free_cnt),
       .o_free_min        (free_min),
       .o_busy            (sched_busy)
@@ -315,6 +320,8 @@ module tb_rxwin;
             int win_start;
             t_sym = longint'(f) * frame_len + sf * SUBFRAME_TS + sym_start(ext, sym);
             win_start = sf * SUBFRAME_TS + sym_start(ext, sym) + sym_cp(ext, sym) - adv[c][f%2];
+            // A window after the end of its CP must still end in its subframe
+            if (win_start + NFFT > (sf + 1) * SUBFRAME_TS) win_start = (sf + 1) * SUBFRAME_TS - NFFT;
             r.rec            = '0;
             r.rec.car        = c[0];
             r.rec.sfn        = 10'(sfn_base + f);
@@ -337,6 +344,109 @@ module tb_rxwin;
       end
     end
   endtask
+
+  // ADMISSION MODEL
+  // The symbol queue holds RX_SYM_QUEUE jobs behind the scheduler's output
+  // register, which offers the next job to the FFT. A record is admitted
+  // when, as its carrier's first stream comes ARM_AHEAD samples before the
+  // window, the free entries less the entries promised to admitted windows
+  // that have not pushed yet leave room for four jobs. Jobs are counted as
+  // pushed at their window's last sample and as gone when the FFT takes
+  // them.
+  localparam int unsigned ARM_AHEAD = 16;
+  localparam int unsigned QUIET = 8;  // cycles around a decision in which a count may be off by one
+
+  bit     admit_of[int];  // per record: admitted
+  int     sym_decisions[int];  // per symbol: bit 2c admitted, bit 2c+1 refused
+  int     model_pushed;  // symbol jobs of admitted windows
+  int     model_taken;  // symbol jobs taken by the FFT
+  int     model_admitted;  // admitted records
+  longint last_push;
+  longint last_take;
+  int     refused_records;
+  int     refused_windows;
+  int     refused_late;  // records refused in the last frame
+  bit     arm_blackout;  // a window start is near ARM_AHEAD samples away
+  int     room_checks;
+  bit     race;  // carrier 0 decides in the cycle after a push of carrier 1
+  int     race_decisions;  // decisions in the cycle after a push
+  int     race_tight;  // of those, refused by a single entry
+
+  function automatic int record_key(input rx_rec_t r);
+    return job_key(1'b0, int'(r.car), r.sfn, r.subframe, r.symbol);
+  endfunction
+
+  function automatic bit admit_rule(input int queue, input int promised);
+    return (int'(RX_SYM_QUEUE) - queue - promised) >= int'(N_ANT);
+  endfunction
+
+  // Symbol jobs in the queue: those held less one in the output register
+  function automatic int model_queue();
+    return model_pushed - model_taken - ((fft_job_valid && !fft_job.prach) ? 1 : 0);
+  endfunction
+
+  function automatic void model_clear();
+    model_pushed   = 0;
+    model_taken    = 0;
+    model_admitted = 0;
+    last_push      = -1000;
+    last_take      = -1000;
+  endfunction
+
+  task automatic model_admit(input rx_rec_t r);
+    int  queue;
+    int  promised;
+    bit  admit;
+    int  sk;
+    if (admit_of.exists(record_key(r))) return;
+    queue    = model_queue();
+    promised = int'(N_ANT) * model_admitted - model_pushed;
+    admit    = admit_rule(queue, promised);
+    // A push moves an entry from promised to queued, so only a take or a push
+    // into an empty output register can make the count uncertain
+    if ((cycle - last_take <= QUIET || (cycle - last_push <= QUIET && !(fft_job_valid && !fft_job.prach)))
+        && admit_rule(queue - 1, promised) != admit_rule(queue + 1, promised)) begin
+      fail($sformatf("record %0d.%0d.%0d of carrier %0d: a push or take too near its admission", r.sfn,
+                     r.subframe, r.symbol, r.car));
+    end
+    admit_of[record_key(r)] = admit;
+    if (cycle - last_push == 1) begin
+      race_decisions++;
+      if (int'(RX_SYM_QUEUE) - queue - promised == int'(N_ANT) - 1) race_tight++;
+    end
+    sk = job_key(1'b0, 0, r.sfn, r.subframe, r.symbol);
+    if (!sym_decisions.exists(sk)) sym_decisions[sk] = 0;
+    sym_decisions[sk] |= admit ? (1 << (2 * r.car)) : (2 << (2 * r.car));
+    if (admit) begin
+      model_admitted++;
+    end else begin
+      refused_records++;
+      if (r.sfn == 10'(sfn_base + n_frames - 1)) refused_late++;
+    end
+  endtask
+
+  task automatic model_push();
+    model_pushed++;
+    last_push = cycle;
+    if (model_pushed - model_taken - 1 > int'(RX_SYM_QUEUE))
+      fail($sformatf("%0d symbol jobs held, more than the queue and its output register",
+                     model_pushed - model_taken));
+  endtask
+
+  // A refused window holds no page at the sample it would have started
+  task automatic check_refused_start(input int stream, input window_t w);
+    if (!admit_of.exists(record_key(w.rec)) || admit_of[record_key(w.rec)]) return;
+    if (u_win.u_pages.spare_valid_r[stream] || u_win.u_pages.held_r[stream] != '0)
+      fail($sformatf("stream %0d holds a page for refused window %06h", stream, w.key));
+  endtask
+
+  function automatic int partial_symbols();
+    int count = 0;
+    foreach (sym_decisions[k]) begin
+      if ((sym_decisions[k] & 5) != 0 && (sym_decisions[k] & 10) != 0) count++;
+    end
+    return count;
+  endfunction
 
   // One record per cycle, then the beat of the stream whose turn it is
   task automatic drive_cycle();
@@ -370,12 +480,31 @@ module tb_rxwin;
       beat.aligned <= aligned_on && (pos >= 0);
       beat.sof     <= aligned_on && (pos >= 0) && (pos % frame_len == 0);
       beat.iq      <= sample_value(stream, (longint'(epoch) << 40) | n);
-      if (open_win[stream].size() != 0 && aligned_on && open_win[stream][0].start + NFFT - 1 == n) begin
-        finish_order.push_back(open_win[stream][0].key);
-        void'(open_win[stream].pop_front());
+      if (open_win[stream].size() != 0 && aligned_on) begin
+        window_t w;
+        w = open_win[stream][0];
+        if (w.start - ARM_AHEAD == n) model_admit(w.rec);
+        if (w.start == n) check_refused_start(stream, w);
+        if (w.start + NFFT - 1 == n) begin
+          if (!admit_of.exists(record_key(w.rec))) begin
+            fail($sformatf("window %06h ends without an admission decision", w.key));
+          end else if (admit_of[record_key(w.rec)]) begin
+            finish_order.push_back(w.key);
+            model_push();
+          end else begin
+            refused_windows++;
+          end
+          void'(open_win[stream].pop_front());
+        end
       end
     end else begin
       beat <= '0;
+    end
+    arm_blackout = 1'b0;
+    foreach (open_win[s]) begin
+      if (open_win[s].size() != 0 && open_win[s][0].start - n >= ARM_AHEAD - 3
+          && open_win[s][0].start - n <= ARM_AHEAD + 3)
+        arm_blackout = 1'b1;
     end
     phase++;
     if (phase == PERIOD) begin
@@ -433,6 +562,8 @@ module tb_rxwin;
   } model_job_t;
 
   bit         fft_hold;
+  int         fft_allow;  // jobs the FFT may still take while held
+  bit         stall_test;  // FFT stopped on purpose, no take near an admission decision
   bit         flush_hold_ready;  // FFT ready whenever idle from the second flush cycle
   bit         free_hold;
   bit         fft_active;  // the FFT stage reads a job
@@ -539,6 +670,7 @@ module tb_rxwin;
       fft_valid_q = 1'b0;
       fft_taken_q = 1'b0;
       flush_cycles = 0;
+      model_clear();
       fft_job_ready <= 1'b0;
       fft_rd_en <= 1'b0;
       fft_wr_en <= 1'b0;
@@ -575,8 +707,25 @@ module tb_rxwin;
       if (win_job_valid) sym_waiting.push_back(cycle);
       if (win_evt.overrun) overruns++;
 
+      // Free entries: the symbol queue less the output register's job, once
+      // no push or take is near. A flush empties both.
+      if (flush) model_clear();
+      if (!flush && flush_cycles == 0 && cycle - last_push > QUIET && cycle - last_take > QUIET
+          && !win_job_valid) begin
+        room_checks++;
+        if (int'(sym_room) != int'(RX_SYM_QUEUE) - model_queue())
+          fail($sformatf("cycle %0d: %0d symbol queue entries free, expected %0d", cycle, sym_room,
+                         int'(RX_SYM_QUEUE) - model_queue()));
+      end
+      if (prach_room > RX_PRACH_QUEUE) fail($sformatf("%0d PRACH queue entries free", prach_room));
+
       // FFT stage: hand-off and reads, one per cycle or spaced by read_gap
       if (fft_job_valid && fft_job_ready) begin
+        if (!fft_job.prach) begin
+          model_taken++;
+          last_take = cycle;
+        end
+        if (fft_hold && fft_allow > 0) fft_allow--;
         if (fft_job.prach && push_prev && prach_waiting >= 2) gate_hits++;
         fft_accept(fft_job, rd_job);
         rd_issued = 0;
@@ -592,7 +741,9 @@ module tb_rxwin;
       // job waits.
       if (prach_job_valid) prach_waiting++;
       if (fft_job_valid && fft_job_ready && fft_job.prach) prach_waiting--;
-      ready_now = !fft_active && !(fft_job_valid && fft_job_ready) && !fft_hold && ($urandom_range(99) >= stall_pct);
+      ready_now = !fft_active && !(fft_job_valid && fft_job_ready) && (!fft_hold || fft_allow > 0)
+          && ($urandom_range(99) >= stall_pct);
+      if (stall_test && arm_blackout) ready_now = 1'b0;
       if (flush_hold_ready && flush_cycles >= 1) ready_now = !fft_active;
       if (prach_job_valid && prach_job.symbol == 4'd1) gate_pending = 1'b1;
       if (fft_job_valid && fft_job_ready && fft_job.prach && fft_job.symbol == 4'd1) gate_pending = 1'b0;
@@ -873,6 +1024,9 @@ module tb_rxwin;
     gate_wait = 0;
     flush_hold_ready = 1'b0;
     fft_hold = 1'b0;
+    fft_allow = 0;
+    stall_test = 1'b0;
+    race = 1'b0;
     free_hold = 1'b0;
     for (int c = 0; c < N_CAR; c++) begin
       car_en[c] = 1'b1;
@@ -937,6 +1091,23 @@ module tb_rxwin;
         adv[0] = '{127, 127};
         adv[1] = '{0, 0};
       end
+      "stall": begin
+        n_frames = 3;
+        adv[0] = '{20, 20};
+        adv[1] = '{60, 60};
+        stall_test = 1'b1;
+      end
+      "race": begin
+        // Carrier 1's windows start a sample after the end of the CP, which
+        // the timer never does, so that carrier 0 comes near its next window
+        // one sample after carrier 1's windows end. With stream 7 last in the
+        // period, carrier 0 decides in the cycle after stream 7 pushes.
+        n_frames = 3;
+        adv[0] = '{127, 127};
+        adv[1] = '{-1, -1};
+        stall_test = 1'b1;
+        race = 1'b1;
+      end
       default: $fatal(1, "unknown test %0s", name);
     endcase
     frame_len = frame_sf * SUBFRAME_TS;
@@ -951,8 +1122,10 @@ module tb_rxwin;
     foreach (stream_at[k]) stream_at[k] = -1;
     for (int s = 0; s < N_STREAM; s++) begin
       offsets[s] = (s == 0) ? 0 : slots[s];
-      stream_at[offsets[s]] = s;
+      if (race && s == N_STREAM - 1) offsets[s] = PERIOD - 1;
+      else if (race && offsets[s] == PERIOD - 1) offsets[s] = slots[N_STREAM - 1];
     end
+    for (int s = 0; s < N_STREAM; s++) stream_at[offsets[s]] = s;
   endtask
 
   // TESTS
@@ -979,8 +1152,60 @@ module tb_rxwin;
     $display("lost jobs %0d, overrun events %0d, fewest free pages %0d", jobs_lost, overruns, free_min);
     if (free_min != 0) fail("the pool never ran dry while frees were held");
     if (jobs_lost == 0) fail("no window was lost");
-    if (overruns != jobs_lost) fail($sformatf("%0d overrun events for %0d lost jobs", overruns, jobs_lost));
     if (lost_late != 0) fail($sformatf("%0d windows lost in the last frame", lost_late));
+    check_free("after the run", RX_N_PAGE);
+  endtask
+
+  // The FFT takes nothing for several symbols, so the symbol queue fills and
+  // whole records are refused. It then takes five jobs while still held,
+  // which leaves room for one carrier's record but not the other's, and
+  // finally takes jobs freely again. The pool runs dry on the way, so some
+  // admitted windows are lost too. Every record of the last frame must be
+  // admitted and whole.
+  task automatic test_stall();
+    longint hold_from;
+    longint sym_len;
+    int     good_before;
+    sym_len = NFFT + CP_NORM;
+    start_epoch(100);
+    hold_from = lock_n + 2 * sym_len;
+    run_to_sample(hold_from);
+    fft_hold = 1'b1;
+    if (race) begin
+      // Once a symbol is refused on both carriers, the FFT takes jobs until
+      // six are held. The next symbol is admitted on both carriers and fills
+      // the queue to 13 behind the output register, so that carrier 0 then
+      // decides, in the cycle after carrier 1's last push, with one entry
+      // too few.
+      while (refused_records < 2 && n < hold_from + 8 * sym_len) step();
+      fft_allow = model_pushed - model_taken - 6;
+      while (refused_records < 4 && n < hold_from + 16 * sym_len) step();
+      if (refused_records < 4) fail("the queue never filled again");
+      fft_hold = 1'b0;
+    end else begin
+      run_to_sample(hold_from + 5 * sym_len);
+      fft_allow = 5;
+      run_to_sample(hold_from + 8 * sym_len);
+      if (fft_allow != 0) fail($sformatf("the FFT took only %0d of its five jobs while held", 5 - fft_allow));
+      fft_hold = 1'b0;
+    end
+    good_before = jobs_good;
+    run_to_sample(lock_n + longint'(n_frames) * frame_len + 4);
+    wait_idle(300000);
+    check_epoch_done("end of run");
+    $display("stall: %0d records refused (%0d windows), %0d symbols with one carrier refused, %0d lost jobs, %0d overrun events",
+             refused_records, refused_windows, partial_symbols(), jobs_lost, overruns);
+    if (refused_records < 4) fail($sformatf("only %0d records refused", refused_records));
+    if (refused_windows != int'(N_ANT) * refused_records)
+      fail($sformatf("%0d windows refused for %0d records", refused_windows, refused_records));
+    $display("stall: %0d decisions in the cycle after a push, %0d of them one entry short", race_decisions,
+             race_tight);
+    if (race && race_tight == 0) fail("no decision one entry short in the cycle after a push");
+    if (!race && partial_symbols() == 0) fail("no symbol with one carrier admitted and the other refused");
+    if (refused_late != 0 || lost_late != 0)
+      fail($sformatf("%0d records refused and %0d windows lost in the last frame", refused_late, lost_late));
+    if (jobs_good - good_before < 8 * sym_count(1'b0))
+      fail($sformatf("%0d good jobs after the stall", jobs_good - good_before));
     check_free("after the run", RX_N_PAGE);
   endtask
 
@@ -1114,6 +1339,14 @@ module tb_rxwin;
     ret_meets = 0;
     lost_late = 0;
     pushes_in_flush = 0;
+    refused_records = 0;
+    refused_windows = 0;
+    refused_late = 0;
+    race_decisions = 0;
+    race_tight = 0;
+    room_checks = 0;
+    arm_blackout = 1'b0;
+    model_clear();
     open_at_flush = 0;
     queued_at_flush = 0;
     driving = 1'b0;
@@ -1134,6 +1367,7 @@ module tb_rxwin;
       "exhaust": test_exhaust();
       "flush": test_flush();
       "reset": test_reset();
+      "stall", "race": test_stall();
       default: test_basic();
     endcase
     $display("%0s: %0d cycles, %0d records, %0d good jobs, %0d lost, %0d PRACH jobs, %0d captures returned",
@@ -1141,8 +1375,15 @@ module tb_rxwin;
     $display("%0s: fewest free pages %0d of %0d, high-water %0d", test_name, free_min, RX_N_PAGE,
              RX_N_PAGE - free_min);
     if (jobs_good == 0) fail("no job checked");
-    if (test_name != "exhaust" && (jobs_lost != 0 || overruns != 0))
-      fail($sformatf("%0d windows lost and %0d overrun events with pages to spare", jobs_lost, overruns));
+    if (test_name != "exhaust" && !stall_test && jobs_lost != 0)
+      fail($sformatf("%0d windows lost with pages to spare", jobs_lost));
+    if (!stall_test && refused_records != 0)
+      fail($sformatf("%0d records refused with the queue flowing", refused_records));
+    if (overruns != jobs_lost + int'(N_ANT) * refused_records)
+      fail($sformatf("%0d overrun events for %0d lost jobs and %0d refused records", overruns, jobs_lost,
+                     refused_records));
+    $display("%0s: %0d free-entry checks of the symbol queue", test_name, room_checks);
+    if (room_checks == 0) fail("the symbol queue's free entries were never checked");
     if (prach_on && !cap_ret_sync && jobs_prach == 0) fail("no PRACH job checked");
     if (prach_gate) begin
       $display("%0s: %0d PRACH jobs taken just after a symbol push with another PRACH job waiting", test_name,
