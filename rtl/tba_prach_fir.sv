@@ -185,20 +185,28 @@ module tba_prach_fir
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_wr && i_req) begin
-      pend_left_r[i_wr_stream]  <= oldest;
-      pend_right_r[i_wr_stream] <= wr_entry;
-    end
-    if (pick) begin
-      svc_stream_r <= pick_stream;
-      svc_left_r   <= pend_left_r[pick_stream];
-      svc_right_r  <= pend_right_r[pick_stream];
-    end else if (svc_busy_r) begin
-      if (svc_t_r < T_ZERO) begin
-        if (svc_t_r[0]) begin
-          svc_right_r <= prev_entry(svc_right_r);
-        end else begin
-          svc_left_r <= next_entry(svc_left_r);
+    if (!i_rst_n) begin
+      pend_left_r  <= '0;
+      pend_right_r <= '0;
+      svc_stream_r <= '0;
+      svc_left_r   <= '0;
+      svc_right_r  <= '0;
+    end else begin
+      if (i_wr && i_req) begin
+        pend_left_r[i_wr_stream]  <= oldest;
+        pend_right_r[i_wr_stream] <= wr_entry;
+      end
+      if (pick) begin
+        svc_stream_r <= pick_stream;
+        svc_left_r   <= pend_left_r[pick_stream];
+        svc_right_r  <= pend_right_r[pick_stream];
+      end else if (svc_busy_r) begin
+        if (svc_t_r < T_ZERO) begin
+          if (svc_t_r[0]) begin
+            svc_right_r <= prev_entry(svc_right_r);
+          end else begin
+            svc_left_r <= next_entry(svc_left_r);
+          end
         end
       end
     end

@@ -304,15 +304,25 @@ module tba_rxdma_in
   end
 
   always_ff @(posedge i_clk) begin
-    case (state_r)
-      IN_CALC: left_r <= blk_r.beats;
-      IN_ADDR: addr_r <= blk_addr_r;
-      IN_LEN:  len_r <= BLEN_W'(len_calc);
-      default: begin
-        if (beat_fire) left_r <= left_r - 1'b1;
-        if (burst_end) addr_r <= addr_r + (AXI_ADDR_W'(len_r) << 4);
+    if (!i_rst_n) begin
+      left_r <= '0;
+      len_r  <= '0;
+    end else begin
+      if (state_r == IN_CALC) begin
+        left_r <= blk_r.beats;
+      end else if (beat_fire) begin
+        left_r <= left_r - 1'b1;
       end
-    endcase
+      if (state_r == IN_LEN) len_r <= BLEN_W'(len_calc);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == IN_ADDR) begin
+      addr_r <= blk_addr_r;
+    end else if (burst_end) begin
+      addr_r <= addr_r + (AXI_ADDR_W'(len_r) << 4);
+    end
   end
 
   assign o_blk_ready = i_rst_n && (state_r == IN_IDLE);

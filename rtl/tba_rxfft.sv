@@ -108,19 +108,21 @@ module tba_rxfft
     if (!i_rst_n) begin
       issue_active_r <= 1'b0;
       issue_n_r      <= '0;
+      issue_prach_r  <= 1'b0;
+      issue_entry_r  <= '0;
       rd_en_r        <= 1'b0;
     end else begin
       issue_active_r <= issue_active_nxt;
       issue_n_r      <= issue_n_nxt;
+      issue_prach_r  <= issue_prach_nxt;
+      issue_entry_r  <= issue_entry_nxt;
       rd_en_r        <= issue_active_nxt && !(issue_prach_nxt && issue_n_nxt[NFFT_W-1]);
     end
   end
 
   // A PRACH sequence is fed unrotated (phase 0 gives exactly 1.0)
   always_ff @(posedge i_clk) begin
-    issue_prach_r <= issue_prach_nxt;
     issue_pages_r <= issue_pages_nxt;
-    issue_entry_r <= issue_entry_nxt;
     rd_page_r     <= issue_pages_nxt[issue_n_nxt[NFFT_W-1-:PAGE_IDX_W]];
     phase_r       <= issue_prach_nxt ? '0 : {1'b0, issue_n_nxt, 20'd0};
   end

@@ -138,7 +138,16 @@ module tba_rxpack
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (!i_rst_n) begin
+      pos_r      <= '0;
+      left_r     <= '0;
+      comp_r     <= 1'b0;
+      prach_r    <= 1'b0;
+      rb_bin_r   <= '0;
+      rb_mod_r   <= '0;
+      rb_pad_r   <= 1'b0;
+      word_mod_r <= '0;
+    end else if (take) begin
       pos_r      <= start_pos;
       left_r     <= i_done.lost ? '0 : job_bins;
       comp_r     <= i_done.comp && !job_prach;

@@ -85,18 +85,19 @@ module tba_rxpack_fifo #(
     if (!i_rst_n) begin
       rd_ptr_r   <= '0;
       rd_pend_r  <= 1'b0;
+      rd_bank_r  <= 1'b0;
       out_cnt_r  <= '0;
       out_head_r <= 1'b0;
     end else begin
       if (rd_issue) rd_ptr_r <= rd_ptr_r + 1'b1;
       rd_pend_r <= rd_issue;
+      rd_bank_r <= rd_ptr_r[0];
       out_cnt_r <= out_cnt_r + 2'(rd_pend_r) - 2'(pop);
       if (pop) out_head_r <= !out_head_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rd_bank_r <= rd_ptr_r[0];
     if (rd_pend_r) out_r[out_head_r^out_cnt_r[0]] <= bank_rdata[rd_bank_r];
   end
 
