@@ -286,16 +286,18 @@ depth 5
 
 
 def find_run(tests_file, run_name):
-    """Seed, plusargs, @post checks and any other @ words of a run list line."""
+    """Seed, plusargs, @pre steps, @post checks and any other @ words of a run list line."""
     if not tests_file.exists():
-        return ("1", [], [], []) if not run_name else None
+        return ("1", [], [], [], []) if not run_name else None
     for line in tests_file.read_text().splitlines():
         words = line.split("#", 1)[0].split()
         if words and (not run_name or words[0] == run_name):
             plusargs = [w for w in words[2:] if not w.startswith("@")]
+            pres = [w[len("@pre="):] for w in words[2:] if w.startswith("@pre=")]
             checks = [w[len("@post="):] for w in words[2:] if w.startswith("@post=")]
-            unknown = [w for w in words[2:] if w.startswith("@") and not w.startswith("@post=")]
-            return words[1], plusargs, checks, unknown
+            unknown = [w for w in words[2:] if w.startswith("@")
+                       and not w.startswith(("@post=", "@pre="))]
+            return words[1], plusargs, pres, checks, unknown
     return None
 
 
@@ -315,12 +317,26 @@ def run_one(row, sim_cmd, outdir, timeout, test=None):
     found = find_run(workdir / flist.with_suffix(".tests"), run_name)
     if found is None:
         return row["id"], "NOTEST", f"run {run_name} is not in the run list"
-    seed, plusargs, checks, unknown = found
+    seed, plusargs, pres, checks, unknown = found
     if unknown:
         # A check this script cannot start would pass silently, so the row fails
         return row["id"], "CHECKERR", "run-list word not handled here: " + " ".join(unknown)
     capture = workdir / "capture"
     capture.mkdir()
+    # Pre-run steps write the run's stimulus, as the test runner starts them
+    for script in pres:
+        words = [w[1:] for w in plusargs if w.startswith("+") and "=" in w]
+        pre_log = workdir / (pathlib.Path(script).stem + "_pre.log")
+        with open(pre_log, "w") as out:
+            try:
+                proc = subprocess.run([sys.executable, str(workdir / script), str(capture), seed,
+                                       run_name] + words,
+                                      cwd=workdir, stdout=out, stderr=subprocess.STDOUT,
+                                      timeout=timeout)
+            except subprocess.TimeoutExpired:
+                return row["id"], "TIMEOUT", f"{script} hit the wall-clock limit, not a kill"
+        if proc.returncode != 0:
+            return row["id"], "CHECKERR", f"pre-run step {script} failed (exit {proc.returncode})"
     plusargs = plusargs + [f"+capture_dir={capture}"]
     filled = sim_cmd.format(flist=str(flist), top=top, seed=seed, plusargs="{plusargs}")
     cmd = shlex.split(filled)
