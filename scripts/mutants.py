@@ -112,10 +112,12 @@ def draw(count, seed, tests_by_unit, kind_only=None, unit_only=None):
         keys = "\n".join(f"{c[0]}:{c[1]}" for c in subset) + "\n"
         out = subprocess.run(["shuf", f"--random-source={source}", "-n", str(want)],
                              input=keys, capture_output=True, text=True, check=True).stdout
-        chosen = set(out.split())
-        for c in subset:
-            if f"{c[0]}:{c[1]}" in chosen:
-                rows.append(c)
+        # Rows keep the order shuf gave them, so that a caller who keeps only
+        # the first rows of an oversized draw keeps a random subset, not the
+        # first files by name
+        by_key = {f"{c[0]}:{c[1]}": c for c in subset}
+        for key in out.split():
+            rows.append(by_key[key])
     table = []
     for index, (path, number, column, unit, kind, old, new, _text) in enumerate(rows, start=1):
         table.append({"id": f"M{index:02d}", "unit": unit, "kind": kind, "file": path,
