@@ -37,20 +37,21 @@ def discover(filters, list_name="tests"):
                 name, seed, rest = words[0], words[1], words[2:]
                 post = [w[len("@post="):] for w in rest if w.startswith("@post=")]
                 stream = [w[len("@stream="):] for w in rest if w.startswith("@stream=")]
+                pre = [w[len("@pre="):] for w in rest if w.startswith("@pre=")]
                 unknown = [w for w in rest if w.startswith("@")
-                           and not w.startswith(("@post=", "@stream="))]
+                           and not w.startswith(("@post=", "@stream=", "@pre="))]
                 if unknown:
                     raise SystemExit(f"{tests_file}: unknown word {unknown[0]}: {line}")
                 plusargs = [w for w in rest if not w.startswith("@")]
                 entries.append((name, int(seed), plusargs, post[0] if post else None,
-                                stream[0] if stream else None))
+                                stream[0] if stream else None, pre[0] if pre else None))
         else:
-            entries.append((top, 1, [], None, None))
-        for name, seed, plusargs, post, stream in entries:
+            entries.append((top, 1, [], None, None, None))
+        for name, seed, plusargs, post, stream, pre in entries:
             if filters and not any(f in name or f in top or f == f"{top}:{name}" for f in filters):
                 continue
             runs.append({"flist": flist, "top": top, "name": f"{top}:{name}", "seed": seed,
-                         "plusargs": plusargs, "post": post, "stream": stream})
+                         "plusargs": plusargs, "post": post, "stream": stream, "pre": pre})
     # The top-level runs are the longest, so they start first and the short
     # unit runs fill the cores at the end. Each list keeps its own order.
     runs.sort(key=lambda run: run["flist"].parent.name != "top")
@@ -193,6 +194,14 @@ def finish_stream_check(checker, rundir, code, timeout):
     return rc == 0 and bool(PASS_LINE.search(text)), time.time() - start
 
 
+def pre_command(run, rundir):
+    """Command of a run's pre-run step: the run folder, the seed, the test's
+    name and the run's +key=value plusargs as key=value words."""
+    words = [w[1:] for w in run["plusargs"] if w.startswith("+") and "=" in w]
+    return ([sys.executable, str(ROOT / run["pre"]), str(rundir), str(run["seed"]),
+             run["name"].split(":", 1)[1]] + words)
+
+
 def execute(run, args, outdir, builds):
     name = run["name"]
     rundir = outdir / run["top"] / name.split(":", 1)[1]
@@ -224,10 +233,18 @@ def execute_checked(run, args, rundir, log, plusargs, builds, coverage):
         cmd = shlex.split(filled)
         index = cmd.index("{plusargs}")
         cmd = cmd[:index] + plusargs + cmd[index + 1:]
+    pre_seconds = 0.0
+    if run["pre"]:
+        pre_log = rundir / f"{args.label}_pre.log"
+        pre_log.write_text("")
+        code, pre_seconds = run_cmd(pre_command(run, rundir), pre_log, args.timeout, ROOT)
+        if code != 0:
+            return "FAIL", f"pre-run step {run['pre']} failed", pre_seconds
     checker = None
     if run["stream"]:
         checker = start_stream_check(run["stream"], rundir, rundir / f"{args.label}_stream.log")
     code, seconds = run_cmd(cmd, log, args.timeout, ROOT)
+    seconds += pre_seconds
     stream_ok = True
     if checker is not None:
         stream_ok, waited = finish_stream_check(checker, rundir, code, args.timeout)
