@@ -1,0 +1,9 @@
+-f rtl/tba_models.f
+-f rtl/tba_rx.f
++incdir+dv/top
++incdir+dv/rxtop
+dv/top/tba_tb_if.sv
+dv/rxtop/tba_rx_tb_if.sv
+dv/rxtop/tba_rx_axi_sva.sv
+dv/rxtop/tba_rx_env_pkg.sv
+dv/rxtop/tb_rx_top.sv

@@ -1,0 +1,164 @@
+class tba_rx_tests;
+  localparam longint SYMBOL_CYCLES = 16 * 2192;
+
+  // Pool high-water mark of aligned carriers at full load with write
+  // back-pressure and no PRACH, from the pool size table of the interface
+  // specification (receive pool, windows and job queue)
+  localparam int POOL_HIGH_LEAST = 72;
+  localparam int POOL_HIGH_MOST = 76;
+
+  tba_rx_env env;
+  string     name;
+  longint    s0;  // first frame start of the first lock, case cycles
+
+  function new(tba_rx_env env);
+    this.env = env;
+  endfunction
+
+  function int pick(int lo, int hi);
+    return $urandom_range(hi, lo);
+  endfunction
+
+  // First frame start from the first pulse and the setup writes
+  function longint first_s0();
+    longint adv = 0;
+    longint c;
+    foreach (env.tcase.regs[i])
+      if (env.tcase.regs[i].at < 0 && env.tcase.regs[i].addr == tba_rx_pkg::RX_REG_ADVANCE) adv = env.tcase.regs[i].data;
+    c = env.tcase.pulses[0] + tba_pkg::FRAME_CYC - adv;
+    while (c % 4 != env.tcase.adc_first % 4) c++;
+    return c;
+  endfunction
+
+  // BUS SETTINGS
+  function void ddr_random();
+    env.ddr.lat_min = pick(4, 100);
+    env.ddr.lat_max = pick(env.ddr.lat_min + 100, 983);
+    env.ddr.aw_ready_pct = pick(50, 100);
+    env.ddr.w_ready_pct = pick(50, 100);
+    env.ddr.b_valid_pct = pick(60, 100);
+    env.sw.poll_cycles = pick(800, 3000);
+    env.bus.stall_pct = pick(0, 40);
+  endfunction
+
+  function void ddr_light();
+    env.ddr.lat_min = 20;
+    env.ddr.lat_max = 200;
+    env.ddr.aw_ready_pct = 90;
+    env.ddr.w_ready_pct = 90;
+    env.ddr.b_valid_pct = 90;
+  endfunction
+
+  function void ddr_heavy();
+    env.ddr.lat_min = pick(400, 900);
+    env.ddr.lat_max = 983;
+    env.ddr.aw_ready_pct = pick(20, 40);
+    env.ddr.w_ready_pct = pick(20, 40);
+    env.ddr.b_valid_pct = pick(40, 70);
+  endfunction
+
+  function void configure();
+    env.sb.publish_margin = env.tcase.latency_margin;
+    env.sb.lat_hi = env.tcase.latency_margin;
+    env.model.lat_max = env.tcase.latency_margin;
+    env.model.lat_prach = env.tcase.prach_margin;
+    case (name)
+      "smoke": ddr_light();
+      "crand": begin
+        ddr_random();
+        env.sw.use_irq = pick(0, 1);
+        if (pick(0, 1)) env.sw.cons_period[0] = pick(0, 30000);
+        if (pick(0, 1)) env.sw.cons_period[1] = pick(0, 30000);
+      end
+      "cp_change", "pool_high": ddr_heavy();
+      "ring_full": begin
+        ddr_random();
+        env.sw.hold[0] = 1;
+        env.sw.cons_period[0] = 2 * SYMBOL_CYCLES;
+      end
+      "slverr_data": begin
+        ddr_random();
+        env.ddr.err_data.push_back(pick(1, 40));
+      end
+      "slverr_hdr": begin
+        ddr_random();
+        env.ddr.err_hdr.push_back(pick(0, 3));
+        env.sw.restart_delay = pick(2000, 30000);
+      end
+      "overrun": begin
+        ddr_random();
+        env.sb.lost_allowed = 1;
+        env.sb.publish_margin = -1;
+      end
+      "relock": begin
+        ddr_random();
+        env.need_busy_relock = 1;
+      end
+      "reset_mid": begin
+        ddr_random();
+        env.need_busy_reset = 1;
+        env.ddr.lat_min = 600;
+        env.ddr.lat_max = 983;
+      end
+      default: ddr_random();
+    endcase
+    $display("[test] %s: write latency %0d to %0d, AWREADY %0d %%, WREADY %0d %%, BVALID %0d %%, poll every %0d",
+             name, env.ddr.lat_min, env.ddr.lat_max, env.ddr.aw_ready_pct, env.ddr.w_ready_pct, env.ddr.b_valid_pct,
+             env.sw.poll_cycles);
+  endfunction
+
+  // ACTIONS DURING THE RUN
+  task actions();
+    case (name)
+      "crand": begin
+        // a stray pulse while locked counts a pulse error and moves nothing
+        if (pick(0, 1)) begin
+          longint at = s0 + pick(1000, 60000);
+          env.pulse.add(env.t0 + at);
+          $display("[test] stray frame pulse in cycle %0d", at);
+        end
+      end
+      "ring_full": begin
+        // consumer stopped until the ring has been full for a few symbols, then slow, then fast
+        longint resume = s0 + SYMBOL_CYCLES * longint'(env.sw.slots[0] + 3) + SYMBOL_CYCLES / 2;
+        env.wait_case(resume);
+        $display("[test] cycle %0d: consumer of ring 0 resumes, one slot per %0d cycles", env.now(),
+                 env.sw.cons_period[0]);
+        env.sw.hold[0] = 0;
+        env.wait_case(resume + 3 * SYMBOL_CYCLES);
+        env.sw.cons_period[0] = 0;
+      end
+      "overrun": begin
+        longint from = s0 + SYMBOL_CYCLES;
+        longint len = 50000;  // the pool runs out after about one and a half symbols
+        void'($value$plusargs("stall=%d", len));
+        env.ddr.stall_from = env.t0 + from;
+        env.ddr.stall_to = env.t0 + from + len;
+        env.sb.lat_hi += len;
+        env.model.lat_max += len;
+        // windows lose antennas while the pool is held and until the backlog has drained
+        env.sb.lost_from = from;
+        env.sb.lost_to = from + len + 2 * SYMBOL_CYCLES;
+        $display("[test] AWREADY and WREADY low in cycles %0d to %0d", from, from + len);
+      end
+      default: ;
+    endcase
+  endtask
+
+  task run(string test);
+    name = test;
+    if (!env.load()) begin
+      env.summary(name);
+      return;
+    end
+    s0 = first_s0();
+    configure();
+    watchdog_at = env.tcase.run_cycles + 400_000;
+    env.start();
+    fork
+      actions();
+    join_none
+    env.wait_case(env.tcase.run_cycles);
+    env.finish(name, name == "pool_high" ? POOL_HIGH_LEAST : -1, POOL_HIGH_MOST);
+  endtask
+endclass
