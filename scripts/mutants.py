@@ -251,11 +251,15 @@ def apply(row, workdir):
     return True
 
 
-def prove_equivalent(row, workdir):
+def prove_equivalent(row, workdir, test):
     """Equivalence of the module with and without the fault, by eqy."""
-    module = row["test"].split(":", 1)[1]
-    files = [line.strip() for line in (ROOT / "rtl" / "tba.f").read_text().splitlines()
-             if line.strip()]
+    module = test.split(":", 1)[1]
+    # The receive block's modules come with its own file list
+    listing = ROOT / "rtl" / "tba.f"
+    rx_listing = ROOT / "rtl" / "tba_rx.f"
+    if f"rtl/{module}.sv" in rx_listing.read_text().split():
+        listing = rx_listing
+    files = [line.strip() for line in listing.read_text().splitlines() if line.strip()]
     gold = " ".join(str(ROOT / f) for f in files)
     gate = " ".join(str(workdir / f) for f in files)
     config = workdir / "equiv.eqy"
@@ -312,7 +316,7 @@ def run_one(row, sim_cmd, outdir, timeout, test=None):
         return row["id"], "GONE", "line no longer holds the text"
     test = test or row["test"]
     if test.startswith("eqy:"):
-        return prove_equivalent(row, workdir)
+        return prove_equivalent(row, workdir, test)
     flist_name, _, run_name = test.partition(":")
     flist = pathlib.Path(flist_name)
     top = flist.stem
