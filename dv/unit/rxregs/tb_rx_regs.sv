@@ -234,7 +234,7 @@ module tb_rx_regs;
       b = 12'h080 + 12'(c * 'h40);
       add(b + 12'h00, K_RW, 32'h1_7F01, 32'h6400, c, $sformatf("CAR%0d_CTRL", c));
       add(b + 12'h04, K_RW, 32'h3FF, 0, c, $sformatf("CAR%0d_CP_MASK", c));
-      add(b + 12'h08, K_RW, 32'h7FF, 32'h2AD, c, $sformatf("CAR%0d_FFT_SHIFT", c));
+      add(b + 12'h08, K_RW, 32'h7FF, 32'h352, c, $sformatf("CAR%0d_FFT_SHIFT", c));
       add(b + 12'h0C, K_RW, 32'h7F, 0, c, $sformatf("CAR%0d_FFT_ADV", c));
       add(b + 12'h10, K_RW, '1, 0, c, $sformatf("CAR%0d_NCO_FREQ", c));
       for (int a = 0; a < 4; a++) begin
@@ -1008,7 +1008,7 @@ module tb_rx_regs;
     rd_expect(12'h048, 32'd10, "METER_CTRL reset");
     rd_expect(12'h04C, 32'h7FFF, "CLIP_LEVEL reset");
     rd_expect(12'h0C0, 32'h0000_6400, "CAR1_CTRL reset");
-    rd_expect(12'h088, 32'h2AD, "CAR0_FFT_SHIFT reset");
+    rd_expect(12'h088, 32'h352, "CAR0_FFT_SHIFT reset");
     rd_expect(12'h0E0, 32'h8000, "CAR1_GAIN3 reset");
     rd_expect(12'h1C8, 32'd2, "RING3_SLOTS reset");
     expect32("o_cfg gain reset", 32'(cfg.gain[7]), 32'h8000);
