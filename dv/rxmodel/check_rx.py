@@ -13,7 +13,8 @@ DETECT_PEAK_DB = {839: 11.0, 139: 10.0}  # peak over the mean of the correlation
 SNR_RB = 100
 SLOT_FIELDS = 3 + rm.HDR_WORDS + rm.N_ANT
 MAX_LISTED = 40
-DROP_REASONS = ("ring_full", "slot_size", "stopped", "flush", "reset", "header_err")
+DROP_REASONS = ("ring_full", "slot_size", "stopped", "flush", "reset", "header_err", "refused")
+REFUSED_OVERRUNS = 4  # one per antenna of the carrier
 EVT_OVERRUN = rm.COUNTERS.index("overrun")
 EVT_BUS_ERR = rm.COUNTERS.index("bus_err")
 
@@ -27,8 +28,8 @@ class Dump:
 
     def __init__(self):
         self.slots = []
-        self.drops = set()
-        self.prach_drops = set()
+        self.drops = {}
+        self.prach_drops = {}
         self.expect = {}
         self.counters = {}
         self.end = None
@@ -50,12 +51,18 @@ def parse_slots(path):
                     dump.end = int(tokens[1])
                 elif tokens[0] == "CNT" and len(tokens) == 3:
                     dump.counters[int(tokens[1])] = int(tokens[2], 16)
-                elif tokens[0] == "EXPECT" and len(tokens) == 3:
-                    dump.expect[int(tokens[1])] = int(tokens[2])
-                elif tokens[0] == "DROP" and len(tokens) == 7 and tokens[6] in DROP_REASONS:
-                    dump.drops.add(tuple(int(t) for t in tokens[1:6]))
-                elif tokens[0] == "PDROP" and len(tokens) == 7 and tokens[6] in DROP_REASONS:
-                    dump.prach_drops.add(tuple(int(t) for t in tokens[1:6]))
+                elif tokens[0] == "EXPECT" and len(tokens) in (3, 4):
+                    low = int(tokens[2])
+                    high = int(tokens[-1])
+                    if high < low:
+                        raise ValueError
+                    dump.expect[int(tokens[1])] = (low, high)
+                elif tokens[0] in ("DROP", "PDROP") and len(tokens) == 7 and tokens[6] in DROP_REASONS:
+                    drops = dump.drops if tokens[0] == "DROP" else dump.prach_drops
+                    key = tuple(int(t) for t in tokens[1:6])
+                    if key in drops:
+                        raise ValueError
+                    drops[key] = tokens[6]
                 elif len(tokens) == SLOT_FIELDS:
                     dump.slots.append(parse_slot(tokens, number))
                 else:
@@ -172,6 +179,14 @@ def detect(bins, rep):
     return peak, want, ratio_db, distance < DETECT_TOLERANCE and ratio_db >= DETECT_PEAK_DB[n_zc]
 
 
+def symbol_key(symbol):
+    return (symbol["lock"], symbol["car"], symbol["frame"], symbol["subframe"], symbol["symbol"])
+
+
+def prach_key(rep):
+    return (rep["lock"], rep["car"], rep["frame"], rep["subframe"], rep["rep"])
+
+
 def tag_of(symbol):
     return "L%d SFN %d sf %d sym %d" % (symbol["lock"], symbol["sfn"], symbol["subframe"],
                                         symbol["symbol"])
@@ -191,8 +206,10 @@ class Checker:
                               for c in range(rm.N_CAR) for a in range(rm.N_ANT)}
         self.checked = 0
         self.prach_checked = 0
-        self.lost_ok = dump.expect.get(EVT_OVERRUN, 0) > 0
-        self.bus_ok = dump.expect.get(EVT_BUS_ERR, 0) > 0
+        self.lost_ok = dump.expect.get(EVT_OVERRUN, (0, 0))[1] > 0
+        self.bus_ok = dump.expect.get(EVT_BUS_ERR, (0, 0))[1] > 0
+        self.published = set()
+        self.prach_published = set()
 
     def fail(self, text):
         self.failures.append(text)
@@ -208,7 +225,9 @@ class Checker:
         for slot in self.dump.slots:
             if slot.ring not in range(rm.N_RING):
                 self.fail("line %d: ring %d does not exist" % (slot.line, slot.ring))
+        self.drops_named()
         self.counters()
+        self.overruns(resets)
         if self.checked == 0:
             self.fail("no symbol was checked")
         if any(r["required"] for r in self.case.data.get("prach", [])) and self.prach_checked == 0:
@@ -246,6 +265,7 @@ class Checker:
             for s in expected[pointer:found]:
                 self.missing(s)
             pointer = found + 1
+            self.published.add(symbol_key(expected[found]))
             self.slot(slot, expected[found])
         for s in expected[pointer:]:
             self.missing(s)
@@ -286,13 +306,13 @@ class Checker:
             for r in expected[pointer:found]:
                 self.prach_missing(r)
             pointer = found + 1
+            self.prach_published.add(prach_key(expected[found]))
             self.prach_slot(slot, expected[found])
         for r in expected[pointer:]:
             self.prach_missing(r)
 
     def prach_missing(self, rep):
-        key = (rep["lock"], rep["car"], rep["frame"], rep["subframe"], rep["rep"])
-        if rep["required"] and key not in self.dump.prach_drops:
+        if rep["required"] and prach_key(rep) not in self.dump.prach_drops:
             self.fail("carrier %d %s: required PRACH repetition missing"
                       % (rep["car"], prach_tag(rep)))
 
@@ -366,8 +386,7 @@ class Checker:
                           " at step %.2f" % (where, rep["root"], peak, ratio_db, want))
 
     def missing(self, symbol):
-        key = (symbol["lock"], symbol["car"], symbol["frame"], symbol["subframe"], symbol["symbol"])
-        if symbol["required"] and key not in self.dump.drops:
+        if symbol["required"] and symbol_key(symbol) not in self.dump.drops:
             self.fail("carrier %d %s: required symbol missing" % (symbol["car"], tag_of(symbol)))
 
     def slot(self, slot, symbol):
@@ -470,19 +489,58 @@ class Checker:
         dut = decoded[0::2] + 1j * decoded[1::2]
         return dut, excess, (must, may)
 
+    def drops_named(self):
+        """Every DROP and PDROP line names an expected symbol or repetition
+        that has no published slot."""
+        for drops, expected, key_of, published, kind in (
+                (self.dump.drops, self.case.symbols, symbol_key, self.published, "DROP"),
+                (self.dump.prach_drops, self.case.data.get("prach", []), prach_key,
+                 self.prach_published, "PDROP")):
+            known = {key_of(s) for s in expected}
+            for key, reason in sorted(drops.items()):
+                if key not in known:
+                    self.fail("%s %s %s: no such expected %s" % (
+                        kind, " ".join(str(k) for k in key), reason,
+                        "symbol" if kind == "DROP" else "PRACH repetition"))
+                elif key in published:
+                    self.fail("%s %s %s: the slot was published" % (
+                        kind, " ".join(str(k) for k in key), reason))
+
     def counters(self):
         if not self.dump.counters:
             return
         for index, name in enumerate(rm.COUNTERS):
             got = self.dump.counters[index]
             if index in self.dump.expect:
-                want = self.dump.expect[index]
+                low, high = self.dump.expect[index]
             elif name in self.case.expect_counters:
-                want = self.case.expect_counters[name]
+                low = high = self.case.expect_counters[name]
             else:
                 continue
-            if got != want:
-                self.fail("counter %s: %d, expected %d" % (name, got, want))
+            if not low <= got <= high:
+                want = "%d" % low if low == high else "%d to %d" % (low, high)
+                self.fail("counter %s: %d, expected %s" % (name, got, want))
+
+    def overruns(self, resets):
+        """The overrun counter, cleared at the last reset, holds at least the
+        lost antennas of the slots published since and four for each refused
+        symbol or repetition since."""
+        if not self.dump.counters:
+            return
+        since = resets[-1] if resets else 0
+        lost = sum(field(slot.header[2], 8 * ant, 8 * ant)
+                   for slot in self.dump.slots if slot.cycle >= since for ant in range(rm.N_ANT))
+        refused = 0
+        for drops, expected, key_of in ((self.dump.drops, self.case.symbols, symbol_key),
+                                        (self.dump.prach_drops, self.case.data.get("prach", []),
+                                         prach_key)):
+            for s in expected:
+                if drops.get(key_of(s)) == "refused" and s["first_cycle"] >= since:
+                    refused += 1
+        got = self.dump.counters[EVT_OVERRUN]
+        if got < lost + REFUSED_OVERRUNS * refused:
+            self.fail("counter overrun: %d, below the %d lost antennas of published slots and %d"
+                      " for %d refused" % (got, lost, REFUSED_OVERRUNS * refused, refused))
 
 
 # REPORT

@@ -312,6 +312,53 @@ def test_checker_accepts_a_dropped_symbol(basic, capsys):
     assert code == 0
 
 
+
+def counter_lines(stim, overrun, expect):
+    """CNT lines of every counter, the overrun counter at overrun, and the
+    testbench's EXPECT line for it."""
+    lines = []
+    for index, name in enumerate(rm.COUNTERS):
+        value = overrun if name == "overrun" else stim.case.expect_counters.get(name, 0)
+        lines.append("CNT %d %x" % (index, value))
+    return lines + ["EXPECT %d %s" % (cr.EVT_OVERRUN, expect)]
+
+
+def test_checker_counts_four_overruns_per_refused_symbol(basic, capsys):
+    path, stim, lines = basic
+    ring_zero = [k for k, line in enumerate(lines) if line.startswith("0 ")]
+    symbol = [s for s in stim.case.symbols if s["car"] == 0 and s["required"]][-1]
+    kept = [line for k, line in enumerate(lines) if k != ring_zero[-1]]
+    drop = "DROP %d 0 %d %d %d refused" % (symbol["lock"], symbol["frame"], symbol["subframe"],
+                                           symbol["symbol"])
+    write_dump(path, kept + [drop] + counter_lines(stim, 4, "4"))
+    code, out = run_check(path, capsys)
+    assert code == 0, out
+    write_dump(path, kept + [drop] + counter_lines(stim, 5, "4 8"))
+    code, out = run_check(path, capsys)
+    assert code == 0, out
+    write_dump(path, kept + [drop] + counter_lines(stim, 9, "4 8"))
+    code, out = run_check(path, capsys)
+    assert code == 1 and "counter overrun: 9, expected 4 to 8" in out
+    # the testbench's own expectation too low for the refused symbol
+    write_dump(path, kept + [drop] + counter_lines(stim, 3, "3"))
+    code, out = run_check(path, capsys)
+    assert code == 1 and "below the 0 lost antennas of published slots and 4 for 1 refused" in out
+
+
+def test_checker_fails_a_drop_of_a_published_or_unknown_symbol(basic, capsys):
+    path, stim, lines = basic
+    symbol = [s for s in stim.case.symbols if s["car"] == 0 and s["required"]][-1]
+    drop = "DROP %d 0 %d %d %d refused" % (symbol["lock"], symbol["frame"], symbol["subframe"],
+                                           symbol["symbol"])
+    write_dump(path, lines + [drop])
+    code, out = run_check(path, capsys)
+    assert code == 1 and "the slot was published" in out
+    write_dump(path, lines + ["DROP 0 0 0 0 14 refused"])
+    code, out = run_check(path, capsys)
+    assert code == 1 and "no such expected symbol" in out
+    write_dump(path, lines + [drop, drop])
+    assert run_check(path, capsys)[0] == 1
+
 def test_checker_fails_bad_files(basic, capsys):
     path, stim, lines = basic
     write_dump(path, lines, end=False)

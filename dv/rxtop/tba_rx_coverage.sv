@@ -6,12 +6,13 @@ class tba_rx_coverage;
     OUT_SLOT_SIZE,
     OUT_STOPPED,
     OUT_FLUSH,
+    OUT_REFUSED,
     OUT_OTHER
   } outcome_e;
 
   // EXPECTED SYMBOL
   // Sampled once its slot or drop is resolved.
-  covergroup cg_symbol with function sample(int n_rb, bit comp, bit cp_ext, bit uppts, int outcome);
+  covergroup cg_rx_symbol with function sample(int n_rb, bit comp, bit cp_ext, bit uppts, int outcome);
     rb_count: coverpoint n_rb {
       bins rb_6 = {6};
       bins rb_15 = {15};
@@ -37,13 +38,14 @@ class tba_rx_coverage;
       bins ring_full = {OUT_RING_FULL};
       bins slot_size = {OUT_SLOT_SIZE};
       bins flush = {OUT_FLUSH};
+      bins refused = {OUT_REFUSED};
     }
     rb_x_mode: cross rb_count, compressed;
     cp_x_mode: cross cp_type, compressed;
   endgroup
 
   // PRACH REPETITION
-  covergroup cg_prach with function sample(int format, int repetition, int outcome);
+  covergroup cg_rx_prach with function sample(int format, int repetition, int outcome);
     prach_format: coverpoint format {
       bins f0 = {0};
       bins f1 = {1};
@@ -62,7 +64,7 @@ class tba_rx_coverage;
   endgroup
 
   // ANTENNA STATUS OF A PUBLISHED SLOT
-  covergroup cg_antenna with function sample(bit lost, bit bus_err);
+  covergroup cg_rx_antenna with function sample(bit lost, bit bus_err);
     lost_block: coverpoint lost {
       bins lost = {1};
     }
@@ -72,8 +74,8 @@ class tba_rx_coverage;
   endgroup
 
   // COUNTERS AT THE END OF A RUN
-  covergroup cg_counters with function sample(int cadence, int overrun, int ring_full, int slot_size, int bus_err,
-                                              int pulse_err);
+  covergroup cg_rx_counters with function sample(int cadence, int overrun, int ring_full, int slot_size, int bus_err,
+                                                 int pulse_err);
     cadence_err: coverpoint cadence {
       bins some = {[1:$]};
     }
@@ -95,10 +97,10 @@ class tba_rx_coverage;
   endgroup
 
   function new();
-    cg_symbol = new();
-    cg_prach = new();
-    cg_antenna = new();
-    cg_counters = new();
+    cg_rx_symbol = new();
+    cg_rx_prach = new();
+    cg_rx_antenna = new();
+    cg_rx_counters = new();
   endfunction
 
   function void sample_symbol(tba_rx_sym s, tba_rx_bank b);
@@ -110,11 +112,12 @@ class tba_rx_coverage;
       "slot_size": o = OUT_SLOT_SIZE;
       "stopped": o = OUT_STOPPED;
       "flush", "reset": o = OUT_FLUSH;
+      "refused": o = OUT_REFUSED;
       default: o = OUT_OTHER;
     endcase
-    if (s.prach) cg_prach.sample(s.format, s.symbol, o);
-    else cg_symbol.sample(s.n_rb, s.comp, s.cp_ext, b.tdd[2*s.subframe+:2] == 2'd1, o);
+    if (s.prach) cg_rx_prach.sample(s.format, s.symbol, o);
+    else cg_rx_symbol.sample(s.n_rb, s.comp, s.cp_ext, b.tdd[2*s.subframe+:2] == 2'd1, o);
     if (s.trace != null)
-      for (int a = 0; a < 4; a++) cg_antenna.sample(s.trace.hdr[2][8*a], s.trace.hdr[2][8*a+2]);
+      for (int a = 0; a < 4; a++) cg_rx_antenna.sample(s.trace.hdr[2][8*a], s.trace.hdr[2][8*a+2]);
   endfunction
 endclass

@@ -333,8 +333,8 @@ class tba_rx_env;
     int     wanted_extra[11];
     bit     known[11];
     longint since = 0;
-    bit     lost_unknown;
     int     n;
+    int     n_refused;
     bit [31:0] v;
 
     sw.read(tba_rx_pkg::RX_REG_POOL_STATUS, pool_status);
@@ -369,19 +369,29 @@ class tba_rx_env;
     foreach (model.syms[i]) begin
       tba_rx_sym s = model.syms[i];
       if (s.last_cycle < cleared_at) continue;
-      if (s.outcome == "ring_full") wanted[7]++;
-      if (s.outcome == "slot_size") wanted[8]++;
+      // a drop that a refusal may explain instead leaves its counter open by one
+      if (s.outcome == "ring_full") begin
+        if (s.maybe == "refused") wanted_extra[7]++;
+        else wanted[7]++;
+      end
+      if (s.outcome == "slot_size") begin
+        if (s.maybe == "refused") wanted_extra[8]++;
+        else wanted[8]++;
+      end
       if (s.maybe == "ring_full") wanted_extra[7]++;
       if (s.maybe == "slot_size") wanted_extra[8]++;
+      // OVERRUNS: lost antennas of every slot written, four per refused
+      // record, and up to four for a symbol dropped otherwise in the stall
       if (s.trace != null) for (int a = 0; a < 4; a++) wanted[6] += s.trace.hdr[2][8*a];
-      if (s.outcome == "late" && sb.may_lose(s)) lost_unknown = 1;
+      if (s.outcome == "refused") begin
+        wanted[6] += 4;
+        n_refused++;
+      end
+      if (sb.overruns_unseen(s)) wanted_extra[6] += 4;
     end
+    if (n_refused > 0) $display("[env] %0d records refused, %0d overruns expected for them", n_refused, 4 * n_refused);
     foreach (known[i]) known[i] = 1;
     foreach (wanted[i]) if (i >= 2 && i <= 5) known[i] = 0;
-    // lost antennas of dropped slots are counted but never seen
-    if (sb.lost_allowed && (wanted[7] > 0 || wanted[8] > 0 || sb.n_drop.exists("stopped") ||
-                            sb.n_drop.exists("flush") || lost_unknown))
-      known[6] = 0;
     for (int i = 0; i < 11; i++) begin
       string range = known[i] ? $sformatf(" (expected %0d)", wanted[i]) : "";
       if (known[i] && wanted_extra[i] > 0)
@@ -397,8 +407,6 @@ class tba_rx_env;
         for (int a = 0; a < 4; a++) n += model.syms[i].trace.hdr[2][8*a+1];
     if (n > 0 && counters[4] == 0 && counters[5] == 0)
       error($sformatf("%0d antenna blocks have the saturated status, the FFT and packer saturation counters are 0", n));
-    if (!known[6] && counters[6] < wanted[6])
-      error($sformatf("overrun counter %0d below the %0d lost antennas in published slots", counters[6], wanted[6]));
     check_irq();
     $display("[env] POOL_STATUS %h: %0d pages free, fewest free %0d", pool_status, pool_status[7:0], pool_status[23:16]);
     if (pool_status[23:16] > pool_status[7:0] || pool_status[7:0] > tba_rx_pkg::RX_N_PAGE)
@@ -410,7 +418,7 @@ class tba_rx_env;
       if (high < high_least || high > high_most)
         error($sformatf("pool high-water mark %0d pages, expected %0d to %0d", high, high_least, high_most));
     end
-    if (cov != null) cov.cg_counters.sample(counters[1], counters[6], counters[7], counters[8], counters[9], counters[0]);
+    if (cov != null) cov.cg_rx_counters.sample(counters[1], counters[6], counters[7], counters[8], counters[9], counters[0]);
 
     // RING REGISTERS
     for (int r = 0; r < 4; r++) begin
@@ -442,6 +450,7 @@ class tba_rx_env;
     foreach (sb.drop_lines[i]) extra.push_back(sb.drop_lines[i]);
     for (int i = 0; i < 11; i++)
       if (known[i] && wanted_extra[i] == 0) extra.push_back($sformatf("EXPECT %0d %0d", i, wanted[i]));
+      else if (known[i]) extra.push_back($sformatf("EXPECT %0d %0d %0d", i, wanted[i], wanted[i] + wanted_extra[i]));
     for (int i = 0; i < 11; i++) extra.push_back($sformatf("CNT %0d %h", i, counters[i]));
     extra.push_back($sformatf("END %0d", now()));
     n = sw.write_slots({dir, "/slots.txt"}, extra);
@@ -466,7 +475,7 @@ class tba_rx_env;
           found = 1;
           if (s.sfn != g.sfn || (!s.prach && (s.cp_ext != g.cp_ext || s.n_rb != g.n_rb || s.comp != g.comp)) ||
               (s.prach && s.format != g.format) || s.first_cycle != g.first_cycle || s.last_cycle != g.last_cycle ||
-              (s.required != g.required && model.lat_max == tcase.latency_margin)) begin
+              (s.required != g.required && model.lat_max == tcase.latency_margin && model.stall_delay(s) == 0)) begin
             if (n++ < 10)
               error($sformatf("%s: generator has sfn %0d ext %0d rb %0d comp %0d cycles %0d-%0d required %0d, testbench sfn %0d ext %0d rb %0d comp %0d cycles %0d-%0d required %0d",
                               s.tag(), g.sfn, g.cp_ext, g.n_rb, g.comp, g.first_cycle, g.last_cycle, g.required, s.sfn,

@@ -101,6 +101,18 @@ class tba_rx_model;
   longint          prach_undecided_at[$];
   longint          lat_prach = 120000;   // PRACH repetition end to published slot
 
+  // Write stall of the run: slots of windows that end from a margin before
+  // it until its backlog has drained may be published stall_slack later
+  longint          stall_from = -1;
+  longint          stall_settled = -1;
+  longint          stall_slack;
+
+  function longint stall_delay(tba_rx_sym s);
+    longint margin = s.prach ? lat_prach : lat_max;
+    if (stall_from < 0 || s.last_cycle + margin < stall_from || s.last_cycle > stall_settled) return 0;
+    return stall_slack;
+  endfunction
+
   function void log_write(longint at, bit [11:0] addr, bit [31:0] data);
     wr_at.push_back(at);
     wr_addr.push_back(addr);
@@ -269,8 +281,8 @@ class tba_rx_model;
                 s.last_cycle = s.first_cycle + 16 * 2047;
                 // a window still open at a relock or a reset is closed without a slot
                 if (s.last_cycle < lk.end_at) begin
-                  s.cut = s.last_cycle + lat_max > lk.end_at && lk.end_at < run_end;
-                  s.required = !s.cut && s.last_cycle + lat_max <= run_end;
+                  s.cut = s.last_cycle + lat_max + stall_delay(s) > lk.end_at && lk.end_at < run_end;
+                  s.required = !s.cut && s.last_cycle + lat_max + stall_delay(s) <= run_end;
                   syms.push_back(s);
                 end
                 last = s;
@@ -336,8 +348,8 @@ class tba_rx_model;
               s.first_cycle = fs + 16 * longint'(seq_start + r * len);
               s.last_cycle = fs + 16 * longint'(seq_start + (r + 1) * len - 1);
               if (s.last_cycle < lk.end_at) begin
-                s.cut = s.last_cycle + lat_prach > lk.end_at && lk.end_at < run_end;
-                s.required = !s.cut && !undecided && s.last_cycle + lat_prach <= run_end;
+                s.cut = s.last_cycle + lat_prach + stall_delay(s) > lk.end_at && lk.end_at < run_end;
+                s.required = !s.cut && !undecided && s.last_cycle + lat_prach + stall_delay(s) <= run_end;
                 syms.push_back(s);
               end
             end

@@ -10,6 +10,13 @@ class tba_rx_scoreboard;
   bit     lost_allowed;        // write stalls may exhaust the pool
   longint lost_from;           // windows that overlap [lost_from, lost_to] may lose antennas
   longint lost_to;
+  // A record decided while jobs are backed up behind a write stall may be
+  // refused: no slot on any antenna and four overruns. Only windows that
+  // start in [refuse_from, refuse_to] may be refused, and only behind a
+  // backlog (see may_refuse).
+  bit     refuse_allowed;
+  longint refuse_from;
+  longint refuse_to;
   longint lat_lo = 2048;       // window end to slot start, least
   longint lat_hi = 60000;      // window end to slot start, most
   longint publish_margin = -1; // window end to published slot, -1 for no check
@@ -106,6 +113,34 @@ class tba_rx_scoreboard;
     return lost_allowed && s.last_cycle >= lost_from && s.first_cycle <= lost_to;
   endfunction
 
+  // Symbols of the lock whose jobs may still wait in the job queue when the
+  // record of s is decided: their windows have ended and their slots were not
+  // published by then. The decision is 16 samples before the window, taken a
+  // sample earlier here for the order of the streams.
+  function int backlog_at(tba_rx_sym s);
+    longint decided = s.first_cycle - 16 * 17;
+    int     n = 0;
+    foreach (model.syms[i]) begin
+      tba_rx_sym o = model.syms[i];
+      if (o.prach || o.lock != s.lock || o.last_cycle >= s.first_cycle || o.outcome == "refused") continue;
+      if (o.trace == null || o.trace.closed_at - t0 + 1 > decided) n++;
+    end
+    return n;
+  endfunction
+
+  // A refusal leaves fewer than four free entries beside the other carrier's
+  // four promised ones, so nine queued jobs, which three symbols or more hold.
+  // PRACH repetitions have promises of their own and only the span applies.
+  function bit may_refuse(tba_rx_sym s);
+    if (!refuse_allowed || s.first_cycle < refuse_from || s.first_cycle > refuse_to) return 0;
+    return s.prach || backlog_at(s) >= 3;
+  endfunction
+
+  // Overruns of a symbol without a slot whose lost antennas are never seen
+  function bit overruns_unseen(tba_rx_sym s);
+    return s.trace == null && s.outcome != "refused" && (may_lose(s) || may_refuse(s));
+  endfunction
+
   function bit size_fails(tba_rx_sym s);
     int r = s.ring();
     int d = s.data_bytes();
@@ -119,7 +154,7 @@ class tba_rx_scoreboard;
 
   // Window end (PRACH: last sequence sample) to published slot, most
   function longint latest(tba_rx_sym s);
-    return s.prach ? lat_hi - model.lat_max + model.lat_prach : lat_hi;
+    return (s.prach ? lat_hi - model.lat_max + model.lat_prach : lat_hi) + model.stall_delay(s);
   endfunction
 
   function bit tag_matches(tba_rx_slot_trace t, tba_rx_sym s);
@@ -156,12 +191,15 @@ class tba_rx_scoreboard;
       end
     end
     if (publish_margin >= 0 && t.header.resp == 2'b00 &&
-        t.closed_at - t0 + 1 > s.last_cycle + (s.prach ? model.lat_prach : publish_margin))
+        t.closed_at - t0 + 1 > s.last_cycle + (s.prach ? model.lat_prach : publish_margin) + model.stall_delay(s))
       error($sformatf("%s: published %0d cycles after its window ended", s.tag(), t.closed_at - t0 + 1 - s.last_cycle));
   endfunction
 
   // MATCHING
-  function void resolve(int r);
+  int unmatched[$];  // symbols without a slot, by index in model.syms
+  bit tail[int];     // no later slot of the ring either
+
+  function void match(int r);
     tba_rx_slot_trace traces[$];
     int j = 0;
     int prod = 0;
@@ -198,45 +236,63 @@ class tba_rx_scoreboard;
           drop_lines.push_back(drop_line(s));
         end
       end else begin
-        bit [1:0] run = running_over(r, lo, hi);
-        bit [1:0] full = full_over(r, lo, hi);
-        if (run == 2'b10) s.outcome = "stopped";
-        else if (s.cut) s.outcome = model.locks[s.lock].ended_by_reset ? "reset" : "flush";
-        else if (s.undecided) s.outcome = "skipped";
-        else if (!s.required && j >= traces.size()) begin
-          // no later slot of the ring either, so its slot may start after the end of the run
-          s.outcome = "late";
-          if (full[0]) s.maybe = "ring_full";
-          else if (size_fails(s)) s.maybe = "slot_size";
-        end else if (full[0]) begin
-          s.outcome = "ring_full";
-          if (full == 2'b11) n_ambiguous++;
-        end else if (size_fails(s)) begin
-          s.outcome = "slot_size";
-        end else if (run[1]) s.outcome = "stopped";
-        else begin
-          s.outcome = "missing";
-          error($sformatf("%s: no slot, window ended in cycle %0d (ring %0d PROD %0d CONS %0d)", s.tag(),
-                          s.last_cycle, r, prod_at(r, hi), cons_at(r, hi)));
-        end
-        if (s.outcome != "missing") begin
-          if (!n_drop.exists(s.outcome)) n_drop[s.outcome] = 0;
-          n_drop[s.outcome]++;
-          if (s.outcome != "late" && s.outcome != "skipped")
-            drop_lines.push_back(drop_line(s));
-        end
+        unmatched.push_back(i);
+        if (j >= traces.size()) tail[i] = 1;
       end
       if (s.outcome == "slot" || s.outcome == "header_err") begin
         // the ring was full from the window end to the first write
         bit [1:0] full = full_over(r, lo, s.trace.data.size() > 0 ? s.trace.data[0].aw_shown - t0 : hi);
         if (full == 2'b01) error($sformatf("%s: written although the ring was full", s.tag()));
       end
-      if (cov != null) cov.sample_symbol(s, model.locks[s.lock].banks[s.frame]);
     end
     while (j < traces.size()) begin
       tba_rx_slot_trace t = traces[j++];
       error($sformatf("ring %0d slot %0d: slot for no expected symbol, header %h %h %h %h written in cycle %0d", r,
                       t.slot, t.hdr[0], t.hdr[1], t.hdr[2], t.hdr[3], t.closed_at - t0));
+    end
+  endfunction
+
+  // DROPS
+  // After every ring is matched, in window order, so that the backlog of a
+  // refusal sees the slots of both carriers and the refusals before it.
+  function void explain(int i);
+    tba_rx_sym s = model.syms[i];
+    int r = s.ring();
+    longint lo = s.last_cycle + lat_lo;
+    longint hi = s.last_cycle + latest(s);
+    bit [1:0] run = running_over(r, lo, hi);
+    bit [1:0] full = full_over(r, lo, hi);
+    if (run == 2'b10) s.outcome = "stopped";
+    else if (s.cut) s.outcome = model.locks[s.lock].ended_by_reset ? "reset" : "flush";
+    else if (s.undecided) s.outcome = "skipped";
+    else if (!s.required && tail.exists(i)) begin
+      // no later slot of the ring either, so its slot may start after the end of the run
+      s.outcome = "late";
+      if (full[0]) s.maybe = "ring_full";
+      else if (size_fails(s)) s.maybe = "slot_size";
+    end else if (full[0]) begin
+      s.outcome = "ring_full";
+      if (full == 2'b11) n_ambiguous++;
+      // a refused record never reaches the full check
+      if (may_refuse(s)) s.maybe = "refused";
+    end else if (size_fails(s)) begin
+      s.outcome = "slot_size";
+      if (may_refuse(s)) s.maybe = "refused";
+    end else if (run[1]) s.outcome = "stopped";
+    else if (may_refuse(s)) s.outcome = "refused";
+    else begin
+      s.outcome = "missing";
+      error($sformatf("%s: no slot, window ended in cycle %0d (ring %0d PROD %0d CONS %0d)%s", s.tag(),
+                      s.last_cycle, r, prod_at(r, hi), cons_at(r, hi),
+                      refuse_allowed ? $sformatf(", not refused: %0d symbols unpublished at its decision, refusal span %0d to %0d",
+                                                 backlog_at(s), refuse_from, refuse_to)
+                                     : ""));
+    end
+    if (s.outcome != "missing") begin
+      if (!n_drop.exists(s.outcome)) n_drop[s.outcome] = 0;
+      n_drop[s.outcome]++;
+      if (s.outcome != "late" && s.outcome != "skipped")
+        drop_lines.push_back(drop_line(s));
     end
   endfunction
 
@@ -269,7 +325,19 @@ class tba_rx_scoreboard;
   endfunction
 
   function void resolve_all();
-    for (int r = 0; r < 4; r++) resolve(r);
+    int in_span = 0;
+    int behind = 0;
+    for (int r = 0; r < 4; r++) match(r);
+    unmatched.sort();
+    foreach (unmatched[k]) explain(unmatched[k]);
+    foreach (model.syms[i]) begin
+      tba_rx_sym s = model.syms[i];
+      if (cov != null) cov.sample_symbol(s, model.locks[s.lock].banks[s.frame]);
+      if (refuse_allowed && !s.prach && s.first_cycle >= refuse_from && s.first_cycle <= refuse_to) begin
+        in_span++;
+        if (may_refuse(s)) behind++;
+      end
+    end
     check_abandoned();
     foreach (ddr.closed[k])
       if (k < ddr.closed_limit && ddr.closed[k].header.resp == 2'b00 && !ddr.closed[k].dumped)
@@ -278,6 +346,9 @@ class tba_rx_scoreboard;
     $display("[sb] %0d slots, %0d header errors, %0d lost antennas, %0d bus-error statuses, %0d ambiguous full checks",
              n_slots, n_hdr_err, n_lost, n_bus_err_status, n_ambiguous);
     $display("[sb] window end to published slot: %0d to %0d cycles", lat_least, lat_most);
+    if (refuse_allowed)
+      $display("[sb] records may be refused for windows starting in cycles %0d to %0d: %0d symbols there, %0d of them behind a backlog",
+               refuse_from, refuse_to, in_span, behind);
     foreach (n_drop[k]) $display("[sb] dropped (%s): %0d", k, n_drop[k]);
   endfunction
 endclass

@@ -88,7 +88,7 @@ class tba_rx_tests;
       "overrun": begin
         ddr_random();
         env.sb.lost_allowed = 1;
-        env.sb.publish_margin = -1;
+        env.sb.refuse_allowed = 1;
       end
       "relock": begin
         ddr_random();
@@ -134,11 +134,20 @@ class tba_rx_tests;
         void'($value$plusargs("stall=%d", len));
         env.ddr.stall_from = env.t0 + from;
         env.ddr.stall_to = env.t0 + from + len;
-        env.sb.lat_hi += len;
-        env.model.lat_max += len;
-        // windows lose antennas while the pool is held and until the backlog has drained
+        // Windows lose antennas, and records are refused, while the pool is
+        // held and until the backlog has drained. At the end of the stall at
+        // most 23 jobs are in the block (16 queued, the scheduler's output, the
+        // FFT, its four done jobs and the packer's). It clears a job every
+        // 2,183 cycles or faster, and two symbol ends (16 jobs) can fall in one
+        // symbol time, so two symbol times later at most 15 remain at a
+        // decision, eight of them queued, which admits both carriers.
         env.sb.lost_from = from;
         env.sb.lost_to = from + len + 2 * SYMBOL_CYCLES;
+        env.sb.refuse_from = from;
+        env.sb.refuse_to = from + len + 2 * SYMBOL_CYCLES;
+        env.model.stall_from = from;
+        env.model.stall_settled = from + len + 2 * SYMBOL_CYCLES;
+        env.model.stall_slack = len + 2 * SYMBOL_CYCLES;
         $display("[test] AWREADY and WREADY low in cycles %0d to %0d", from, from + len);
       end
       default: ;

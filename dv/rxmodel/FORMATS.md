@@ -237,10 +237,16 @@ After the slots, in this order:
 - `DROP LOCK CAR FRAME SUBFRAME SYMBOL REASON`: a symbol that the testbench's
   own model lets go missing, REASON one of `ring_full`, `slot_size`,
   `stopped`, `flush`, `reset`, `header_err` (a header write answered with an
-  error, so the slot is never published). The checker accepts a required symbol as
-  missing only with its DROP line.
+  error, so the slot is never published) or `refused` (the record found no
+  room in the job queue, so no antenna was received and four overruns were
+  counted). The checker accepts a required symbol as missing only with its
+  DROP line. At most one DROP line names a symbol, and never one with a
+  published slot.
 - `PDROP LOCK CAR FRAME SUBFRAME REP REASON`: the same for a PRACH repetition.
-- `EXPECT I VALUE`: the testbench's expected value of counter I (decimal).
+- `EXPECT I VALUE` or `EXPECT I LOW HIGH`: the testbench's expected value of
+  counter I, or the range it allows (decimal, both ends included). A range
+  is given where a drop hides what the counter saw, for example the lost
+  antennas of a slot that was never written.
 - `CNT I VALUE`: counter I (the rx_evt_t bit, the register at `0x200 + 4 I`)
   read at the end, VALUE in hex. Optional, but when present every counter 0
   to 10 must be listed. Each is compared with the `EXPECT` line of I if there
@@ -261,8 +267,11 @@ After the slots, in this order:
 - Status: the saturated bit must be set where the model's bins exceed
   16 bits by more than the bound, and clear where they stay inside by more
   than the bound. A lost or bus-error bit is accepted only when the
-  testbench expects a nonzero overrun or bus error count (`EXPECT 6` or
+  testbench allows a nonzero overrun or bus error count (`EXPECT 6` or
   `EXPECT 9`), and that antenna's bins are then skipped.
+- Overruns: the overrun counter must hold at least the lost antennas of the
+  slots published since the last reset plus four for each `refused` DROP or
+  PDROP line since, whatever the EXPECT line says.
 - Bins and padding, by the bounds of doc/rx_interface/accuracy.rst.
 - PRACH rings in the same way against `prach` by SFN, subframe and
   repetition, with PDROP lines for the drops: header kind 1, carrier,
