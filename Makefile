@@ -18,7 +18,7 @@ RX_RTL_LIST := rtl/tba_rx.f
 BLOCKS      := $(TOP) $(RX_TOP)
 list_of      = $(if $(filter $(RX_TOP),$(1)),$(RX_RTL_LIST),$(RTL_LIST))
 
-.PHONY: all ci timing20 lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
+.PHONY: all ci timing20 rx-release lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
         coverage formal synth pnr mutants clean
 
 all: lint elab test
@@ -77,6 +77,11 @@ test-model:
 timing20:
 	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
 	    --list release --jobs $(NPROC) --timeout 7200 --out $(BUILD)/release tb_top
+
+# RECEIVE BLOCK RELEASE RUNS (frame-long top-level runs and extra seeds, before a release)
+rx-release:
+	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
+	    --list release --jobs $(NPROC) --timeout 3600 --out $(BUILD)/release-rx tb_rx
 
 # COVERAGE
 # Line and branch figures of the RTL and the test plan's bins, from the

@@ -7,7 +7,8 @@ against the requirements added the rows S1 to S4. The later change that moved
 the window and pulse tables out of the frame bank onto a one-tap-per-cycle
 load was reviewed the same way from its specification alone, which gave the
 rows T1 to T4. Row H1 is a hang that the top-level stress runs found after
-those reviews. Each row gives the failing case, its severity, the fix now in
+those reviews. The receive block's plan was reviewed the same way against the
+requirements and the downlink plan, which gave the rows X1 to X5. Each row gives the failing case, its severity, the fix now in
 the design or the reason for none, and the test or run that covers it. A row
 whose covering test does not exist yet says so.
 
@@ -292,3 +293,77 @@ whose covering test does not exist yet says so.
        queued early or within the last 16 bins of the running one, both give
        all their bins and slot pulses, idle within 4,128 cycles of the second
        start), top-level runs ``tb_top:stress_s1`` to ``stress_s4``
+   * - X1
+     - Carrier 0 uncompressed at 6 RBs with the smallest slot stride (1,216
+       bytes). A commit moves it to 100 RBs, so antenna blocks packed by RB
+       count end 19,264 bytes into the slot and overwrite about 15 slots that
+       software still owns, and run past the ring's end. Compressed to
+       uncompressed and PRACH format 4 to 0 do the same.
+     - high
+     - Antenna blocks sit at a fixed block stride per ring. At every slot
+       start the write master checks that the data fits the block and slot
+       strides; a slot that does not fit is not written, is counted and
+       raises an interrupt. The specification gives the strides that hold
+       every setting (19,264 bytes for symbols, and 13,632 for PRACH, since
+       strides are multiples of 64 bytes).
+     - top-level runs ``tb_rx_top:reconfig_ok`` and
+       ``tb_rx_top:reconfig_small`` (6 to 100 RBs and compressed to
+       uncompressed on carrier 0 across a relock while carrier 1 runs, with
+       strides that hold and with strides too small, a port assertion that
+       no write leaves its slot), unit run ``tb_rxdma:size`` (strides just
+       enough and one beat short)
+   * - X2
+     - FDD PRACH format 1 in subframe 9 of an even frame: 404 of its 1,024
+       samples fall in frame f and 620 in frame f + 1. A commit at that
+       boundary changes the PRACH frequency, format or shift in the middle of
+       the sequence, and the slot still says good.
+     - high
+     - The occasion record carries every PRACH setting, and the capture unit,
+       the FFT and the write master use that copy until the last repetition
+       ends. New settings apply to occasions that start in the new frame. An
+       occasion that would start while the carrier's previous one runs is
+       skipped and counted.
+     - unit runs ``tb_prach:x2`` (formats 1 and 3 in subframe 9 running into
+       the next frame, followed by an occasion with other settings) and
+       ``tb_prach_occ:fdd`` (subframe 9 occasions); the commit at the frame
+       boundary itself is not run at the top level, because it needs a
+       frame-long run (see the known issues)
+   * - X3
+     - Adding the receive path to the downlink block puts its storage at
+       about 2.2 Mbit against the requirements' limit of 1.1 Mbit. The first
+       pool estimate (128 pages) was also above the worst case.
+     - high
+     - The receive path is a block of its own, ``tba_rx_top``, with its own
+       registers, timer, write master and interrupt. The downlink block and
+       its limit do not change. The pool has 112 pages, and the receive
+       block's budget is 1.1 Mbit.
+     - ``make synth`` (storage of each block), top-level run
+       ``tb_rx_top:pool_high`` (aligned carriers with write back-pressure,
+       fewest free pages against the bound of the pool section)
+   * - X4
+     - RX_DELAY of -8,454 cycles is 2 mod 4 and 10 mod 16, so the uplink
+       frame starts between ADC samples, no sample is the programmed one,
+       and PRACH sample 0 is off the decimated grid. An ADC valid phase other
+       than the DAC's made every word a cadence error.
+     - medium
+     - The frame starts at the first ADC sample at or after the programmed
+       cycle. The word phase is taken from the valids while unlocked, and
+       the 4:1 and PRACH decimation phases follow from the frame start, so
+       every frame start is a 30.72, 7.68 and 1.28 Msps sample.
+     - unit run ``tb_rx_timer:phases`` (RX_ADVANCE at all 16 values mod 16
+       against all four valid phases), top-level runs
+       ``tb_rx_top:crand_s1`` to ``crand_s4`` (advances at phases 2, 7, 11
+       and 12 mod 16 with valid phases 1, 2, 3 and 0, every bin checked
+       against the model)
+   * - X5
+     - The header write of slot 5 returns SLVERR, and the producer index
+       advances anyway, so software reads the header of slot 5's previous lap
+       (old tag, status good) over new data.
+     - medium
+     - On a header write error the producer index does not advance, the
+       ring and slot index go to an error register, the bus-error interrupt
+       rises, and the ring stops until software restarts it.
+     - top-level runs ``tb_rx_top:slverr_data`` (the antenna's status bus
+       error, slot published) and ``tb_rx_top:slverr_hdr`` (nothing
+       published, ring in ERROR, restart), unit runs ``tb_rxdma:errors_s1``
+       and ``errors_s2``

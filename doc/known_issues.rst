@@ -55,3 +55,55 @@ reason.
        so only the release runs reach it (``make timing20``).
        ``dv/cover_unmet.txt`` gives the reason for each, and
        ``make coverage`` lists them.
+   * - Receive pool below the derived worst case with PRACH formats 2 and 3
+     - The pool notes derive a worst case of 120 pages: all eight symbol
+       windows finishing together, PRACH formats 2 or 3 finishing on all
+       eight streams with their second repetitions filling, write latency of
+       2 us and FFT_ADV rising by 127 at that frame start. The pool has 112
+       pages, which holds every case with format 0, 1 or 4, because 120
+       pages would put the receive block at about 1,154,000 bits of storage,
+       over its budget of 1.1 Mbit (``make synth`` measures 1,088,758 bits
+       with 112). In the rare combination above a window or a capture finds
+       no page: that antenna is reported lost and the overrun counter counts
+       it, so no data is corrupted, but the target of no lost slot under that
+       load is not met. No run reaches that combination yet.
+   * - Receive runs that take a frame or more are release runs
+     - ``tb_rx_top:reconfig_ok``, ``reconfig_small`` (6 to 100 RBs and
+       compressed to uncompressed at a real commit while the other carrier
+       runs, review row X1) and ``prach_x2`` (the PRACH commit case, review
+       row X2) take 5 to 7 million cycles, so they stand in
+       ``tb_rx_top.release`` and run in ``make rx-release``, not in CI. All
+       three passed in the simulator on the RTL of this landing. CI covers X1
+       by ``reconfig_relock`` (the same change across a relock) and the unit
+       run ``tb_rxdma:size``, and X2 by ``tb_prach:x2``.
+   * - Receive block not laid out
+     - ``make pnr``, ``make equiv`` and the gate-level runs cover the downlink
+       units only. The receive block was synthesized at the slow corner
+       (``make synth``: 322,723 cells, +26 ps estimated setup slack) but not
+       placed and routed, not proved equal to its RTL, and not run at gate
+       level. A release must add its units to the layout flow.
+   * - Saturation status of a receive symbol next to a saturating one
+     - The downlink FFT reports a saturation event without naming the job,
+       so the receive FFT unit marks every job that was inside the FFT at
+       that moment. A symbol whose neighbour saturated can be marked
+       saturated in its slot header although its own bins did not saturate.
+       The counter is exact. Marking exactly would need a per-job flag out of
+       ``tba_fft``.
+   * - Receive accuracy margin of PRACH
+     - The PRACH bins reach 62.8 to 71.5 dB against the 60 dB target over
+       the CI runs. Nothing in the PRACH path adds gain, so the 16-bit
+       capture rounding sets the floor, and a stream gain well below 1.0
+       would miss the target. The PRACH runs keep the stream gains at 0.9 to
+       1.0 of their allowed maximum for that reason.
+   * - No proof of the receive block's own control
+     - The receive block reuses the downlink page allocator, whose proofs
+       stand, but its job queues, admission rule, write master ordering and
+       flush are checked only by assertions in simulation. No SymbiYosys
+       proof covers them.
+   * - Receive lock control written apart from the downlink timer's
+     - The receive timer's lock, relock and pulse check follow the downlink
+       timer's rules but are written in ``tba_rx_timer`` of their own, since
+       sharing them would have meant reworking the released downlink timer.
+       The duplicates tool pairs no logic between the two beyond a few
+       lines of the same shape.
+

@@ -155,7 +155,7 @@ Port                       Dir   Type         Meaning
 ``o_prach_ret_ready``      out   1            the return is taken
 ``i_free_valid``           in    1            the packer frees ``i_free_page``, no back-pressure
 ``o_sym_room``             out   5            free entries of the symbol queue
-``o_prach_room``           out   4            free entries of the PRACH queue
+``o_prach_room``           out   5            free entries of the PRACH queue
 ``o_free_cnt``             out   8            free pages, the offered page included
 ``o_free_min``             out   8            fewest free pages since reset
 ``o_busy``                 out   1            a job is queued
@@ -166,7 +166,7 @@ free entries and ``o_busy`` are registers. The return readies depend on the retu
 on ``i_free_valid`` in the same cycle.
 
 Symbol jobs wait in a queue of RX_SYM_QUEUE = 16 and PRACH jobs in a queue of
-RX_PRACH_QUEUE = 8, both register files. One output register offers the
+RX_PRACH_QUEUE = 16, both register files. One output register offers the
 next job to the FFT with valid and ready. Symbol jobs go out in the order
 they were pushed. A PRACH job goes out only when no symbol job is queued,
 counting one pushed in the cycle before. An offered job stays in
@@ -234,10 +234,11 @@ that both carriers promise.
 PRACH jobs come four per carrier and repetition, and the next occasion of a
 carrier finishes at least a repetition (24,576 Ts, 393,216 cycles) later.
 Repetition 1 of formats 2 and 3 is decided eight capture samples before it
-starts, while the jobs of repetition 0 are still promised. With
-RX_PRACH_QUEUE = 8 it is therefore refused whenever the other carrier's
-repetition also holds its four entries, for example with formats 2 or 3 on
-both carriers in one subframe.
+starts, while the jobs of repetition 0 are still promised. Both repetitions
+of both carriers then hold 16 entries, which is why the PRACH queue has 16:
+with 8 entries repetition 1 was refused whenever the other carrier's
+repetition held its four, for example with formats 2 or 3 on both carriers
+in one subframe.
 
 Page checks
 ~~~~~~~~~~~

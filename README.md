@@ -1,13 +1,22 @@
 # Touba-LPHY
 
-Touba-LPHY is an LTE downlink low-PHY and digital front end for a
-four-antenna, two-carrier small-cell SoC. It fetches each OFDM symbol's
-frequency-domain grid from DDR, runs all eight carrier-antenna streams through
-one shared 2048-point IFFT, adds the cyclic prefix with windowing, interpolates
-to 122.88 Msps, mixes each carrier to its offset, cancels peaks and drives four
-DAC sample ports. Everything runs on one 491.52 MHz clock.
+Touba-LPHY is an LTE low-PHY and digital front end for a four-antenna,
+two-carrier small-cell SoC, in two blocks on one 491.52 MHz clock.
 
-This is version 1.0 of the block. The `VERSION` register (offset 0x004)
+- The downlink block `tba_top` fetches each OFDM symbol's frequency-domain
+  grid from DDR, runs all eight carrier-antenna streams through one shared
+  2048-point IFFT, adds the cyclic prefix with windowing, interpolates to
+  122.88 Msps, mixes each carrier to its offset, cancels peaks and drives four
+  DAC sample ports.
+- The receive block `tba_rx_top` takes four ADC ports, converts each antenna
+  down to both carriers, removes the cyclic prefix, runs a forward 2048-point
+  FFT and writes each uplink symbol's subcarriers, compressed or as 16-bit I
+  and Q, into slot rings in DDR. It also extracts PRACH preambles of formats
+  0 to 4. It reuses the downlink block's NCO, half-band kernel, FFT, page
+  pool, allocator, AXI4-Lite slave, counter bank, meters and compression
+  rule.
+
+This is version 1.0 of the downlink block. The `VERSION` register (offset 0x004)
 resets to 0x00010000, the value of `TBA_BLOCK_VERSION` in
 `include/tba_regs.h`.
 
@@ -17,6 +26,17 @@ resets to 0x00010000, the value of `TBA_BLOCK_VERSION` in
   AXI4 <==> tba_dma ==> tba_grid ==> tba_fft ==> page pool ==> tba_cpw --> tba_duc --> tba_mix --> tba_cfr --> tba_dac --> 4 DAC ports
                ^           ^            ^           ^             ^
                +-----------+----------- tba_sched --+-------------+
+```
+
+The receive block:
+
+```
+                                   +--> tba_prach_occ, tba_prach (PRACH NCO, decimation, capture) --+
+                                   |                                                                 v
+  4 ADC ports --> tba_adc --> tba_ddc --> tba_rxwin --> rx page pool <--> tba_rxfft --> tba_rxpack --> tba_rxdma ==> AXI4 write
+                     ^                        ^             ^                              |
+  i_frame_pulse --> tba_rx_timer -- records --+    tba_rxsched (job queues, allocator) <--+ page frees
+  AXI4-Lite --> tba_rx_regs (frame bank, rings, counters, meters, interrupt)
 ```
 
 ## Features
@@ -42,16 +62,36 @@ resets to 0x00010000, the value of `TBA_BLOCK_VERSION` in
   interrupt and saturating event counters. The C header is
   `include/tba_regs.h`.
 
+Receive block:
+
+- Four 32-bit IQ ADC ports with cadence check and power, peak and clip
+  meters; frame timing locked to the same pulse with its own advance.
+- Per carrier a 32-bit NCO, mix-down and two half-band decimators to
+  30.72 Msps, per-stream gain.
+- FFT windows at a programmable advance into the CP (0 to 127 samples),
+  FDD and TDD with one or two UpPTS symbols, normal and extended CP per
+  subframe.
+- Half-subcarrier rotation and forward FFT on the downlink FFT, with a pool
+  of 112 pages shared by symbols and PRACH captures.
+- Resource blocks compressed (28 bytes) or as 16-bit I and Q (48 bytes),
+  chosen per carrier.
+- PRACH formats 0 to 4 with their own NCO, decimation to 1.28 or 7.68 Msps and
+  a 1024-point transform, an occasion keeping its settings across a commit.
+- AXI4 128-bit write master with a symbol ring and a PRACH ring per carrier,
+  fixed antenna blocks in each slot, a header written after the data, and
+  checks for full rings, slot size and bus errors. The C header is
+  `include/tba_rx_regs.h`.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file lists `tba.f` (synthesis), `tba_models.f` (macro simulation models) and `tba_sim.f` (both, for simulation) |
-| `include/` | C register header |
-| `dv/` | unit and top-level testbenches, the double-precision model, test runner |
+| `rtl/` | SystemVerilog RTL, file lists `tba.f` (downlink block), `tba_rx.f` (receive block), `tba_models.f` (macro simulation models), `tba_sim.f` and `tba_rx_sim.f` (models and block, for simulation) |
+| `include/` | C register headers of both blocks |
+| `dv/` | unit and top-level testbenches of both blocks, the double-precision models (`dv/model`, `dv/rxmodel`), test runner |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | constraints and layout settings |
-| `doc/` | specification (`interface.rst`), architecture, verification plan, design review, known issues |
+| `doc/` | specifications (`interface.rst`, `rx_interface.rst`), architecture (`architecture.rst`, `rx_architecture.rst`), verification plans, design review, known issues |
 | `tools/` | everything that names the simulator, synthesis, layout and equivalence tools; see `tools/README.rst` |
 | `scripts/` | storage report, mutant draw and run, constant-table generators |
 
