@@ -106,7 +106,7 @@ tba_dma    12,870  3,566       1,803        0           ``i_ring_cfg`` to ``g_ri
 tba_regs   22,388  5,776       3,039        +1          ``u_cnt.inc_r`` to ``u_cnt.count_r``
 tba_timer  2,892   805         403          +11         ``a_r[127]`` to ``b_r[149]``
 tba_duc    22,560  9,098       3,897        +4          ``u_hb2.g_pair[0].u_mul_i.lo_r`` to ``prod_r``
-tba_dac    5,258   1,389       703          +2          ``tag4_r`` to ``acc_r``
+tba_dac    5,258   1,389       703          +2          ``tag4_r`` to ``acc_r`` (now in ``u_meter``)
 =========  ======  ==========  ===========  ==========  ===========================================================
 
 Layout (``make pnr-UNIT``)

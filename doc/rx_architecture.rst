@@ -10,7 +10,8 @@ and reset.
 
 .. code-block:: text
 
-                                     (PRACH extraction, not built yet)
+                                  +--> tba_prach_occ, tba_prach (PRACH NCO, decimation, capture) --+
+                                  |                                                                 v
    4 ADC ports --> tba_adc --> tba_ddc --> tba_rxwin --> rx page pool <--> tba_rxfft --> tba_rxpack --> tba_rxdma ==> AXI4 write
                       ^                      ^   |            ^                              |
    i_frame_pulse --> tba_rx_timer -- records +   +--> tba_rxsched (job queue, allocator) <--+ page frees
@@ -57,7 +58,14 @@ tba_rxsched        tba_rxfft             ``rx_job_t``, valid and ready
 tba_rxfft          tba_rxpack            finished ``rx_job_t`` in start order
 tba_rxpack         tba_rxsched           page free, one per cycle
 tba_rxpack         tba_rxdma             ``rx_blk_t`` per antenna block, then its 128-bit beats
+tba_rx_timer       tba_prach_occ         ``adc_tick_t``, from which and the frame bank it issues ``prach_rec_t``
+tba_prach          tba_rxsched           PRACH ``rx_job_t`` per stream and repetition
 =================  ====================  ==================================================
+
+The window unit and the PRACH capture unit take, hold and return their pages
+through one shared module, ``tba_rx_pages``: per-stream prefetch of the next
+page, the page list of the job being filled, and the return of every page of
+a dropped window or capture.
 
 The pool has two ports. Port 0 belongs to the FFT unit, which reads a job's
 window and writes its bins back into the same pages. Port 1 takes the window

@@ -7,7 +7,8 @@ the ports from a second register that forces zero where the gate is closed.
 A word is released only when the four antennas came in four consecutive
 cycles, which is how a drained or restarted stream drops the valid cadence.
 
-The meters run one antenna per cycle in a four-stage pipeline: gating and
+The meters sit in ``tba_meter``, which the receive block's ADC port also
+uses. Here one instance runs one antenna per cycle in a four-stage pipeline: gating and
 the absolute values, the two multiply stages of I^2 and Q^2 (the clip
 compare sits beside them), the sum, and the accumulate stage. The
 accumulate stage holds per antenna a 48-bit sum, a 17-bit sample count, the

@@ -13,7 +13,8 @@ Module                  Role
 ``tba_grid_comp``       beat register, fit mask, RB assembly, rounding and saturation
                         lanes, two-word write FIFO
 ``tba_grid_rd``         job queue, bin sequencer, RAM read, RE select, decode shift
-``tba_grid_pkg``        slot addressing
+``tba_grid_pkg``        slot addressing, and the compression rule that the receive
+                        packer shares
 ======================  ================================================================
 
 Compressor

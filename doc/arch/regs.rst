@@ -11,7 +11,9 @@ Module              Contents
                     global, carrier and ring read group, meters, instances
 ``tba_regs_axil``   AW, W and B holding registers and readies, the
                     three-cycle read pipeline
-``tba_regs_cnt``    event counters, interrupt status and enable, ``o_irq``
+``tba_regs_cnt``    the downlink's interrupt sources around ``tba_cnt_bank``
+``tba_cnt_bank``    event counters, interrupt status and enable, ``o_irq``,
+                    shared with the receive register file
 ``tba_regs_tbl``    window and pulse tables, their read group, the table load
 ==================  =========================================================
 
