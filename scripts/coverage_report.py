@@ -128,8 +128,9 @@ def report(args, root):
         raise ReportError(f"no coverage data under {args.data}")
     tops = sorted({path.parent.parent.name for path in files})
     print(f"coverage data: {len(files)} passing runs of {', '.join(tops)}")
-    if "tb_top" not in tops:
-        raise ReportError("no passing top-level run left coverage data")
+    for top in ("tb_top", "tb_rx_top"):
+        if top not in tops:
+            raise ReportError(f"no passing run of {top} left coverage data")
 
     # Every run's data must read on its own before it is merged. Runs of one
     # testbench hold the same points, so a file cut short shows as a smaller
