@@ -106,4 +106,13 @@ reason.
        sharing them would have meant reworking the released downlink timer.
        The duplicates tool pairs no logic between the two beyond a few
        lines of the same shape.
+   * - Downlink sign-off runs not repeated after the shared modules
+     - ``tba_dac`` (meters in ``tba_meter``), ``tba_regs_cnt`` (counters in
+       ``tba_cnt_bank``), ``tba_grid_comp`` (compression rule in
+       ``tba_grid_pkg``) and ``tba_pool`` (page count and port parameters)
+       changed so that the receive block can share them. Every downlink unit
+       and top-level run of CI passes on them, and the storage of the
+       downlink block is unchanged (``make synth``), but ``make pnr``,
+       ``make equiv``, ``make equiv-synth-tba_top``, the gate-level runs and
+       ``make timing20`` were not run again in this landing.
 

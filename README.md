@@ -134,21 +134,38 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.10 to 70.18 dB per antenna in both simulators (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
 | Per-symbol and per-sample error, CFR bypassed, every top-level accuracy run | every symbol above its floor (error power at most 4.1 LSB^2, worst 1.19), largest sample error 4.2 LSB (at most 9.5 LSB) over the CI runs of both simulators | `make test` (`tb_top:*` with `check_accuracy.py`) |
 | CFR at an 8 dB threshold | PAPR at 1e-4 8.00 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.54 % per carrier (at most 5 %), both simulators | `make test` (`tb_top:cfr_papr`) |
-| Timing over 20 frames at full load, read latency random up to 2 us | FDD with all eight streams sending: 98,410,077 cycles from the lock, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1, every sample within its bounds (largest error 2.7 LSB), worst symbol 68.70 dB, all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, all error counters 0 | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
+| Timing over 20 frames at full load, read latency random up to 2 us (release 1.0 RTL) | FDD with all eight streams sending: 98,410,077 cycles from the lock, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1, every sample within its bounds (largest error 2.7 LSB), worst symbol 68.70 dB, all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, all error counters 0 | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
 | Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
-| Synthesis of the whole design at the slow corner | 278,515 cells, +4 ps estimated setup slack at 491.52 MHz | `make synth` |
-| Synthesized design against RTL | proved equal (445 outputs and 8,337 macro pins compared) | `make equiv-synth-tba_top` |
-| Unit layouts at both corners | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
-| Routed netlists against RTL | all 12 units proved equal | `make equiv` |
-| Synthesized top at gate level | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
+| Synthesis of the whole design at the slow corner | 287,206 cells, +45 ps estimated setup slack at 491.52 MHz | `make synth` |
+| Synthesized design against RTL (release 1.0 RTL) | proved equal (445 outputs and 8,337 macro pins compared) | `make equiv-synth-tba_top` |
+| Unit layouts at both corners (release 1.0 RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
+| Routed netlists against RTL (release 1.0 RTL) | all 12 units proved equal | `make equiv` |
+| Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
 | Line and branch coverage of the RTL (unit and top-level runs merged) | 94.5 % of lines (2,734 of 2,892), 95.6 % of branches (3,475 of 3,634), at least 90 % | `make coverage` |
 | Cover bins of the test plan | 72 of 75 hit in CI, the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release runs) | `make coverage` |
 | Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction | `make formal` |
 | Mutants | of 30 deliberate faults, 28 caught by their tests, 1 proved equivalent, 1 waived with its reason; the 3 deliberate test bugs of the timing checks all caught by `tb_top:full_load_short` | `make mutants` |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
-| Relock to the old pulse train and to one cycle off it | both pass the accuracy check after the second lock, worst symbol 69.99 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
+| Relock to the old pulse train and to one cycle off it (release 1.0 RTL) | both pass the accuracy check after the second lock, worst symbol 69.99 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
 | CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores) | 31.6 minutes (1,898 s), with the 20-frame and gate-level release runs on the same machine for most of it; aim 30 minutes | `make ci` |
 | IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
+
+Receive block:
+
+| Target | Figure | Make target |
+|---|---|---|
+| Accuracy, uncompressed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types, ADC at about -10 dBFS | worst symbol per stream 69.48 to 72.29 dB (at least 60 dB), every bin within its derived bound, both simulators | `make test` (`tb_rx_top:full_accuracy`) |
+| Compressed RBs | every RB within its bound (largest error 0.91 of the bound), worst symbol per stream 49.3 to 52.1 dB, as the 9-bit mantissas allow | `make test` (`tb_rx_top:comp`) |
+| PRACH, formats 0 to 4 | every repetition at 62.8 dB or more (at least 60 dB), preamble found at its sent delay on every antenna | `make test` (`tb_rx_top:prach0` to `prach4`) |
+| Pool high-water, aligned carriers with write back-pressure | 72 pages in use (bound 76 of the pool notes, 112 pages) | `make test` (`tb_rx_top:pool_high`) |
+| Storage | 1,088,758 bits (budget 1.1 Mbit) | `make synth` |
+| Synthesis at the slow corner | 322,723 cells, +26 ps estimated setup slack at 491.52 MHz | `make synth` |
+
+Rows marked release 1.0 RTL were measured before the downlink modules
+`tba_dac`, `tba_regs_cnt`, `tba_grid_comp` and `tba_pool` came to share their
+logic with the receive block. Those changes keep the downlink's behaviour, as
+its unit and top-level runs show, but the layout, equivalence, gate-level and
+20-frame runs were not repeated on them.
 
 Open items are listed in `doc/known_issues.rst`.
