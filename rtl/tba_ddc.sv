@@ -312,20 +312,11 @@ module tba_ddc
   rx_beat_t                  beat_r;
   logic                      sat_r;
 
-  // Saturation is a check of the bits above the output's sign bit
-  function automatic logic clipped(logic [ROUND_W-16:0] upper);
-    return (upper != '0) && (upper != '1);
-  endfunction
-
-  function automatic logic signed [15:0] clamp16(logic signed [ROUND_W-1:0] value);
-    return clipped(value[ROUND_W-1:15]) ? {value[ROUND_W-1], {15{!value[ROUND_W-1]}}} : value[15:0];
-  endfunction
-
   assign last_tag = gtag_r[3];
   assign round_i  = ROUND_W'((gprod_i2_r + HALF_LSB) >>> OUT_SHIFT);
   assign round_q  = ROUND_W'((gprod_q2_r + HALF_LSB) >>> OUT_SHIFT);
-  assign sat_i    = clipped(round_i[ROUND_W-1:15]);
-  assign sat_q    = clipped(round_q[ROUND_W-1:15]);
+  assign sat_i    = out_of_s16(SAT_IN_W'(round_i));
+  assign sat_q    = out_of_s16(SAT_IN_W'(round_q));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,8 +334,8 @@ module tba_ddc
     beat_r.stream  <= last_tag.stream;
     beat_r.sof     <= last_tag.flags[1];
     beat_r.aligned <= last_tag.flags[0];
-    beat_r.iq.i    <= clamp16(round_i);
-    beat_r.iq.q    <= clamp16(round_q);
+    beat_r.iq.i    <= sat_s16(SAT_IN_W'(round_i));
+    beat_r.iq.q    <= sat_s16(SAT_IN_W'(round_q));
   end
 
   always_comb begin

@@ -445,15 +445,6 @@ module tba_prach_fir
   cplx16_t                   out_iq_r;
   logic                      out_sat_r;
 
-  // Saturation is a check of the bits above the output's sign bit
-  function automatic logic clipped(logic [ROUND_W-16:0] upper);
-    return (upper != '0) && (upper != '1);
-  endfunction
-
-  function automatic logic signed [15:0] clamp16(logic signed [ROUND_W-1:0] value);
-    return clipped(value[ROUND_W-1:15]) ? {value[ROUND_W-1], {15{!value[ROUND_W-1]}}} : value[15:0];
-  endfunction
-
   assign done = mac_tag_r[5].valid && mac_tag_r[5].is_q && mac_tag_r[5].last;
 
   always_ff @(posedge i_clk) begin
@@ -464,11 +455,8 @@ module tba_prach_fir
     end else begin
       round_valid_r <= done && !i_clear;
       out_valid_r   <= round_valid_r && !i_clear;
-      out_sat_r     <= round_valid_r && !i_clear && (clipped(
-          round_i_r[ROUND_W-1:15]
-      ) || clipped(
-          round_q_r[ROUND_W-1:15]
-      ));
+      out_sat_r     <= round_valid_r && !i_clear
+          && (out_of_s16(SAT_IN_W'(round_i_r)) || out_of_s16(SAT_IN_W'(round_q_r)));
     end
   end
 
@@ -477,8 +465,8 @@ module tba_prach_fir
     round_i_r      <= ROUND_W'((acc_i_r + HALF_LSB) >>> OUT_SHIFT);
     round_q_r      <= ROUND_W'((acc_q_r + HALF_LSB) >>> OUT_SHIFT);
     out_stream_r   <= round_stream_r;
-    out_iq_r.i     <= clamp16(round_i_r);
-    out_iq_r.q     <= clamp16(round_q_r);
+    out_iq_r.i     <= sat_s16(SAT_IN_W'(round_i_r));
+    out_iq_r.q     <= sat_s16(SAT_IN_W'(round_q_r));
   end
 
   assign o_valid  = out_valid_r;

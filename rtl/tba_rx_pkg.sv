@@ -258,6 +258,18 @@ package tba_rx_pkg;
   localparam logic [31:0] RX_BLOCK_VERSION = 32'h0001_0000;
 
   // HELPERS
+  // A rounded value of up to SAT_IN_W bits, sign-extended by the caller, out
+  // of the s2.13 range and its saturated 16-bit value
+  localparam int unsigned SAT_IN_W = 48;
+
+  function automatic logic out_of_s16(logic signed [SAT_IN_W-1:0] value);
+    return value != SAT_IN_W'($signed(value[15:0]));
+  endfunction
+
+  function automatic logic signed [15:0] sat_s16(logic signed [SAT_IN_W-1:0] value);
+    return out_of_s16(value) ? {value[SAT_IN_W-1], {15{!value[SAT_IN_W-1]}}} : value[15:0];
+  endfunction
+
   // Antenna and carrier of stream s = 2a + c
   function automatic logic [1:0] stream_ant(logic [STREAM_W-1:0] s);
     return s[2:1];
