@@ -115,4 +115,18 @@ reason.
        downlink block is unchanged (``make synth``), but ``make pnr``,
        ``make equiv``, ``make equiv-synth-tba_top``, the gate-level runs and
        ``make timing20`` were not run again in this landing.
+   * - CI processor time over 120 core-minutes
+     - A clean clone's ``.ci/run`` with an empty HOME on 8 cores took 25.5
+       minutes of wall time and 191 core-minutes (user and system time of
+       the whole run), against the aim of 120. That run stopped at the
+       mutants, on M35, which has since been proved equivalent, so coverage
+       did not run in it. The receive block's share, measured apart, is about
+       60 core-minutes: 16 for its runs in the team's simulator, 37 for
+       Verilator with coverage (about 16 of them building the models, the
+       write master's unit testbench alone 5), and a few for its mutants and
+       lints. The rest is the downlink block's suite, unchanged by this work.
+       On a machine with two cores the whole run would take about 100
+       minutes, close to CI's limit of 120. This is the first measurement; a
+       second attempt should cut the build time of the receive unit
+       testbenches in Verilator and move duplicate seeds to release lists.
 
