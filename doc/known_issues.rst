@@ -116,11 +116,9 @@ reason.
        ``make equiv``, ``make equiv-synth-tba_top``, the gate-level runs and
        ``make timing20`` were not run again in this landing.
    * - CI processor time over 120 core-minutes
-     - A clean clone's ``.ci/run`` with an empty HOME on 8 cores took 25.5
-       minutes of wall time and 191 core-minutes (user and system time of
-       the whole run), against the aim of 120. That run stopped at the
-       mutants, on M35, which has since been proved equivalent, so coverage
-       did not run in it. The receive block's share, measured apart, is about
+     - A clean clone's ``.ci/run`` on 8 cores passed in 25.3 minutes of wall
+       time and 192 core-minutes (user and system time of the whole run),
+       against the aim of 120. The receive block's share, measured apart, is about
        60 core-minutes: 16 for its runs in the team's simulator, 37 for
        Verilator with coverage (about 16 of them building the models, the
        write master's unit testbench alone 5), and a few for its mutants and

@@ -141,14 +141,14 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Unit layouts at both corners (release 1.0 RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
 | Routed netlists against RTL (release 1.0 RTL) | all 12 units proved equal | `make equiv` |
 | Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
-| Line and branch coverage of the RTL of both blocks (unit and top-level runs merged) | 94.1 % of lines (6,112 of 6,495), 94.9 % of branches (6,623 of 6,982), at least 90 % | `make coverage` |
+| Line and branch coverage of the RTL of both blocks (unit and top-level runs merged) | 94.1 % of lines (6,104 of 6,487), 94.9 % of branches (6,615 of 6,974), at least 90 % | `make coverage` |
 | Cover bins of the test plan | 121 of 125 hit in CI, the other 4 listed with their reasons (a late symbol, which the specification rules out at the top level, two relock bins reached by the release runs, and a receive flush during a PRACH capture, run at unit level only) | `make coverage` |
 | Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction | `make formal` |
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
 | Relock to the old pulse train and to one cycle off it (release 1.0 RTL) | both pass the accuracy check after the second lock, worst symbol 69.99 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
-| CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), both blocks | 25.5 minutes of wall time and 191 core-minutes (aim 30 minutes and 120 core-minutes; see the known issues) | `make ci` |
+| CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), both blocks | 25.3 minutes of wall time and 192 core-minutes (aim 30 minutes and 120 core-minutes; see the known issues) | `make ci` |
 | IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
 
 Receive block:
