@@ -18,17 +18,20 @@ RX_RTL_LIST := rtl/tba_rx.f
 BLOCKS      := $(TOP) $(RX_TOP)
 list_of      = $(if $(filter $(RX_TOP),$(1)),$(RX_RTL_LIST),$(RTL_LIST))
 
-.PHONY: all ci timing20 rx-release lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
+.PHONY: all ci regress timing20 rx-release lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
         coverage formal synth pnr mutants clean
 
 all: lint elab test
 
-# Everything CI runs. The lints and the design lint run side by side, then the
-# two simulators, the proofs and the mutants, and coverage reads the second
-# simulator's data once it is done.
+# Everything CI runs, in phases that each fill the cores: the lints, the
+# design lint, the model self-tests and the proofs side by side, then the
+# landing's run lists in the two simulators, the mutants, and last the
+# coverage report on the second simulator's data.
 ci:
-	$(MAKE) --no-print-directory -j6 lint-verilator lint-slang elab
-	$(MAKE) --no-print-directory -j5 test-model test-sim test-verilator formal mutants
+	$(MAKE) --no-print-directory -j$(NPROC) lint-verilator lint-slang elab test-model formal
+	$(MAKE) --no-print-directory test-sim
+	$(MAKE) --no-print-directory test-verilator
+	$(MAKE) --no-print-directory mutants
 	$(MAKE) --no-print-directory coverage
 
 # LINT
@@ -54,6 +57,9 @@ elab-%:
 	@tail -n 5 $(BUILD)/elab/$*.log
 
 # TESTS
+# A landing runs the .tests lists: every distinct case once, with a line kept
+# to one simulator by @in= (the frame-long runs). A release runs the .release
+# lists too, every line in both simulators.
 test: test-model test-sim test-verilator
 
 test-sim:
@@ -63,25 +69,40 @@ test-sim:
 # The second simulator runs with coverage counting, so its data serves the
 # coverage report without another run. Every passing run, unit or top level,
 # leaves one coverage.dat.
-# Frame-long top-level runs take up to about 16 minutes each in this
-# simulator on a loaded machine, so its wall-clock limit is 40 minutes.
 test-verilator:
 	rm -rf $(BUILD)/test/verilator/*/*/coverage.dat
 	$(PYTHON) dv/run_tests.py --sim verilator --coverage --label verilator --jobs $(NPROC) \
-	    --timeout 2400 $(TESTS)
+	    --timeout 1800 $(TESTS)
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model dv/rxmodel dv/unit/ddc dv/unit/prach
 
-# 20-FRAME TIMING (two runs of about 98 million cycles and two relock runs, before a release)
+# RELEASE REGRESSION
+# Every case and seed of both lists in both simulators, the 20-frame runs
+# included. Both simulators run even when the first one fails.
+REGRESS_DIR := $(BUILD)/regress
+
+regress:
+	@rc=0; \
+	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
+	    --list tests,release --every-sim --jobs $(NPROC) --timeout 7200 --out $(REGRESS_DIR) $(TESTS) || rc=1; \
+	$(PYTHON) dv/run_tests.py --sim verilator --label verilator \
+	    --list tests,release --every-sim --jobs $(NPROC) --timeout 14400 --out $(REGRESS_DIR) $(TESTS) || rc=1; \
+	exit $$rc
+
+# 20-FRAME TIMING (two runs of about 98 million cycles and two relock runs,
+# part of the release regression, here in the team's simulator alone)
+TIMING20_RUNS := tb_top:frames20 tb_top:full_load20 tb_top:relock_same_phase tb_top:relock_one_off
+
 timing20:
 	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
-	    --list release --jobs $(NPROC) --timeout 7200 --out $(BUILD)/release tb_top
+	    --list release --jobs $(NPROC) --timeout 7200 --out $(BUILD)/release $(TIMING20_RUNS)
 
-# RECEIVE BLOCK RELEASE RUNS (frame-long top-level runs and extra seeds, before a release)
+# RECEIVE BLOCK RELEASE RUNS (the receive top level's release list, part of the
+# release regression, here in the team's simulator alone)
 rx-release:
 	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
-	    --list release --jobs $(NPROC) --timeout 3600 --out $(BUILD)/release-rx tb_rx
+	    --list release --jobs $(NPROC) --timeout 3600 --out $(BUILD)/release-rx tb_rx_top
 
 # COVERAGE
 # Line and branch figures of the RTL and the test plan's bins, from the

@@ -16,46 +16,86 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 PASS_LINE = re.compile(r"^\s*RESULT: PASS\b", re.MULTILINE)
+TOP_FOLDERS = ("top", "rxtop")
 
 
-def discover(filters, list_name="tests"):
+# Words of a run list line: @post=, @stream= and @pre= name a check, a
+# streaming check and a pre-run step, and @in= keeps the line to one simulator
+# ("verilator" or "sim", the team's simulator) in the lists of a landing. A line
+# that is the single word @quick-build builds the testbench's Verilator model
+# without C++ optimization, for testbenches whose runs are short.
+RUN_WORDS = ("@post=", "@stream=", "@pre=", "@in=")
+SIMULATORS = ("verilator", "sim")
+
+
+def read_list(tests_file):
+    """Entries and options of one run list."""
+    entries = []
+    quick = False
+    for line in tests_file.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if words == ["@quick-build"]:
+            quick = True
+            continue
+        if len(words) < 2:
+            raise SystemExit(f"{tests_file}: line needs a name and a seed: {line}")
+        name, seed, rest = words[0], words[1], words[2:]
+        unknown = [w for w in rest if w.startswith("@") and not w.startswith(RUN_WORDS)]
+        if unknown:
+            raise SystemExit(f"{tests_file}: unknown word {unknown[0]}: {line}")
+        found = {key: [w[len(key):] for w in rest if w.startswith(key)] for key in RUN_WORDS}
+        only = found["@in="][0] if found["@in="] else None
+        if only is not None and only not in SIMULATORS:
+            raise SystemExit(f"{tests_file}: @in= takes {' or '.join(SIMULATORS)}: {line}")
+        plusargs = [w for w in rest if not w.startswith("@")]
+        entries.append({"name": name, "seed": int(seed), "plusargs": plusargs,
+                        "post": found["@post="][0] if found["@post="] else None,
+                        "stream": found["@stream="][0] if found["@stream="] else None,
+                        "pre": found["@pre="][0] if found["@pre="] else None,
+                        "only": only})
+    return entries, quick
+
+
+def discover(filters, list_names=("tests",), simulator=None):
+    """Runs of the named lists for one simulator (None: every line), the
+    testbenches to build without optimization, and the lines that the lists
+    keep to the other simulator."""
     runs = []
+    quick_tops = set()
+    elsewhere = []
     for flist in sorted(ROOT.glob("dv/**/tb_*.f")):
         top = flist.stem
-        tests_file = flist.with_suffix("." + list_name)
         entries = []
-        if not tests_file.exists() and list_name != "tests":
-            continue
-        if tests_file.exists():
-            for line in tests_file.read_text().splitlines():
-                line = line.split("#", 1)[0].strip()
-                if not line:
-                    continue
-                words = line.split()
-                if len(words) < 2:
-                    raise SystemExit(f"{tests_file}: line needs a name and a seed: {line}")
-                name, seed, rest = words[0], words[1], words[2:]
-                post = [w[len("@post="):] for w in rest if w.startswith("@post=")]
-                stream = [w[len("@stream="):] for w in rest if w.startswith("@stream=")]
-                pre = [w[len("@pre="):] for w in rest if w.startswith("@pre=")]
-                unknown = [w for w in rest if w.startswith("@")
-                           and not w.startswith(("@post=", "@stream=", "@pre="))]
-                if unknown:
-                    raise SystemExit(f"{tests_file}: unknown word {unknown[0]}: {line}")
-                plusargs = [w for w in rest if not w.startswith("@")]
-                entries.append((name, int(seed), plusargs, post[0] if post else None,
-                                stream[0] if stream else None, pre[0] if pre else None))
-        else:
-            entries.append((top, 1, [], None, None, None))
-        for name, seed, plusargs, post, stream, pre in entries:
-            if filters and not any(f in name or f in top or f == f"{top}:{name}" for f in filters):
+        for list_name in list_names:
+            tests_file = flist.with_suffix("." + list_name)
+            if tests_file.exists():
+                found, quick = read_list(tests_file)
+                entries += found
+                if quick:
+                    quick_tops.add(top)
+            elif list_name == "tests":
+                entries.append({"name": top, "seed": 1, "plusargs": [], "post": None,
+                                "stream": None, "pre": None, "only": None})
+        names = [entry["name"] for entry in entries]
+        twice = {name for name in names if names.count(name) > 1}
+        if twice:
+            raise SystemExit(f"{top}: run named twice in the lists: {sorted(twice)[0]}")
+        for entry in entries:
+            if filters and not any(f in entry["name"] or f in top or f == f"{top}:{entry['name']}"
+                                   for f in filters):
                 continue
-            runs.append({"flist": flist, "top": top, "name": f"{top}:{name}", "seed": seed,
-                         "plusargs": plusargs, "post": post, "stream": stream, "pre": pre})
+            run = dict(entry, flist=flist, top=top, name=f"{top}:{entry['name']}")
+            if simulator is not None and entry["only"] not in (None, simulator):
+                elsewhere.append(run["name"])
+                continue
+            runs.append(run)
     # The top-level runs are the longest, so they start first and the short
     # unit runs fill the cores at the end. Each list keeps its own order.
-    runs.sort(key=lambda run: run["flist"].parent.name != "top")
-    return runs
+    runs.sort(key=lambda run: run["flist"].parent.name not in TOP_FOLDERS)
+    return runs, quick_tops, elsewhere
 
 
 def read_known(path):
@@ -94,8 +134,12 @@ def run_cmd(cmd, log, timeout, cwd, env=None):
 # processes in every cycle, so it is built at -O2, which took 2 to 6 % off
 # paired top-level runs. It is compiled once for all the builds.
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "rtl/lint/coverage.vlt",
-                  "--output-split", "4000", "--output-split-cfuncs", "2000",
-                  "-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"]
+                  "--output-split", "4000", "--output-split-cfuncs", "2000"]
+OPT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"]
+
+# Unit testbenches whose runs take seconds spend nearly all their time in the
+# C++ compile, which drops from minutes to seconds without optimization.
+QUICK_OPT_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 
 # Every model links the simulator's runtime library, compiled with the same
@@ -313,22 +357,21 @@ class Slots:
             raise self.errors[0]
 
 
-def run_verilator(runs, args, outdir, record):
+def run_verilator(runs, quick_tops, args, outdir, record):
     """Builds each testbench and starts its runs as soon as its own build is done.
 
-    The top-level testbench is built first on all the job slots, because its
-    frame-long runs are the longest and cannot start before it. Its runs then
-    go first, in the order of its run list, and the unit testbenches, each
-    built on one slot, fill the slots that remain. Every top's runs keep the
-    order of their list."""
+    The top-level testbenches are built first, because their runs are the
+    longest and cannot start before them. Their runs then go first, in the
+    order of their run lists, and the unit testbenches, each built on one
+    slot, fill the slots that remain. Every top's runs keep the order of their
+    list."""
     extra = shlex.split(args.verilator_flags)
     if args.coverage:
         extra += COVERAGE_FLAGS
     tops = {}
     for run in runs:
         tops.setdefault(run["top"], {"flist": run["flist"], "runs": []})["runs"].append(run)
-    order = sorted(tops, key=lambda top: (tops[top]["flist"].parent.name != "top", top))
-    first = order[0]
+    order = sorted(tops, key=lambda top: (tops[top]["flist"].parent.name not in TOP_FOLDERS, top))
     slots = Slots(args.jobs)
 
     def run_one(run, builds):
@@ -341,22 +384,30 @@ def run_verilator(runs, args, outdir, record):
         blog = outdir / f"build_{top}.log"
         blog.write_text("")
         try:
-            binary = verilator_build(tops[top]["flist"], top, outdir, extra, blog,
+            flags = extra + (QUICK_OPT_FLAGS if top in quick_tops else OPT_FLAGS)
+            binary = verilator_build(tops[top]["flist"], top, outdir, flags, blog,
                                      max(args.timeout, 2400), build_jobs)
         except Exception as error:
             with open(blog, "a") as out:
                 out.write(f"RUNNER: build of {top} stopped: {error}\n")
             binary = None
         builds = {top: binary}
+        level = tops[top]["flist"].parent.name in TOP_FOLDERS
         for index, run in enumerate(tops[top]["runs"]):
-            slots.add((1 if top == first else 3, position, index), 1,
+            slots.add((1 if level else 3, position, index), 1,
                       lambda run=run: run_one(run, builds))
 
-    first_jobs = args.build_jobs or args.jobs
-    slots.add((0, 0, 0), first_jobs, lambda: build(first, first_jobs, 0))
-    for position, top in enumerate(order[1:], start=1):
-        slots.add((2, position, 0), 1,
-                  lambda top=top, position=position: build(top, args.build_jobs or 1, position))
+    # The top-level testbenches share the slots for their builds, so both
+    # start their runs early, and each unit testbench builds on one slot.
+    levels = [top for top in order if tops[top]["flist"].parent.name in TOP_FOLDERS]
+    level_jobs = args.build_jobs or max(1, args.jobs // max(1, len(levels)))
+    for position, top in enumerate(order):
+        if top in levels:
+            slots.add((0, position, 0), level_jobs,
+                      lambda top=top, position=position: build(top, level_jobs, position))
+        else:
+            slots.add((2, position, 0), 1,
+                      lambda top=top, position=position: build(top, args.build_jobs or 1, position))
     slots.wait()
 
 
@@ -372,14 +423,17 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--list", default="tests",
-                        help="suffix of the run lists: tests for CI, release before a release")
+                        help="suffixes of the run lists, comma-separated: tests for a landing, "
+                             "tests,release for a release")
+    parser.add_argument("--every-sim", action="store_true",
+                        help="run the lines that the lists keep to one simulator in this one too")
     parser.add_argument("--verilator-flags", default="")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and user coverage and keep one data file "
                              "per passing run")
     parser.add_argument("--build-jobs", type=int, default=0,
-                        help="compile jobs of one model (default: all the jobs for the first "
-                             "testbench built, the top level, and one for each other)")
+                        help="compile jobs of one model (default: the jobs shared among the top-level "
+                             "testbenches, and one for each unit testbench)")
     parser.add_argument("filters", nargs="*")
     args = parser.parse_args()
 
@@ -387,10 +441,14 @@ def main():
         raise SystemExit("no simulator command given")
     outdir = ROOT / args.out / args.label
     outdir.mkdir(parents=True, exist_ok=True)
-    runs = discover(args.filters, args.list)
+    simulator = None if args.every_sim else ("verilator" if args.sim == "verilator" else "sim")
+    runs, quick_tops, elsewhere = discover(args.filters, args.list.split(","), simulator)
     if not runs:
         print("no test found")
         return 1
+    if elsewhere:
+        print(f"{args.label}: {len(elsewhere)} runs of these lists are kept to the other "
+              f"simulator: {' '.join(elsewhere)}", flush=True)
     known = read_known(ROOT / args.known)
 
     results = []
@@ -410,7 +468,7 @@ def main():
         print(f"{status:5s} {args.label:9s} {name:40s} {seconds:7.1f} s  {why}", flush=True)
 
     if args.sim == "verilator":
-        run_verilator(runs, args, outdir, record)
+        run_verilator(runs, quick_tops, args, outdir, record)
     else:
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             futures = [pool.submit(execute, run, args, outdir, {}) for run in runs]

@@ -297,12 +297,17 @@ def find_run(tests_file, run_name):
         return ("1", [], [], [], []) if not run_name else None
     for line in tests_file.read_text().splitlines():
         words = line.split("#", 1)[0].split()
+        # a line of testbench options names no run
+        if words and words[0].startswith("@"):
+            continue
         if words and (not run_name or words[0] == run_name):
             plusargs = [w for w in words[2:] if not w.startswith("@")]
             pres = [w[len("@pre="):] for w in words[2:] if w.startswith("@pre=")]
             checks = [w[len("@post="):] for w in words[2:] if w.startswith("@post=")]
+            # @in= keeps a line to one simulator in a landing's lists, and a
+            # mutant runs in the team's simulator whatever it says
             unknown = [w for w in words[2:] if w.startswith("@")
-                       and not w.startswith(("@post=", "@pre="))]
+                       and not w.startswith(("@post=", "@pre=", "@in="))]
             return words[1], plusargs, pres, checks, unknown
     return None
 
