@@ -70,7 +70,7 @@ cp_change            normal to extended CP under write back-pressure
 reconfig_relock      6 to 100 RBs and compressed to uncompressed across a relock, with
                      strides too small: slot-size drops, no write outside a slot
 reconfig_ok,         the same change at a real commit at the frame boundary while the
-reconfig_small       other carrier runs, with strides that hold and too small (release)
+reconfig_small       other carrier runs, with strides that hold (release) and too small
 ring_full            a stopped, then slow consumer fills the ring, then recovery
 slverr_data          SLVERR on a data burst: bus-error status, slot published
 slverr_hdr           SLVERR on a header: nothing published, ring ERROR, restart
@@ -85,11 +85,13 @@ pool_high            aligned carriers with write back-pressure: fewest free page
 prach0 to prach4,    every PRACH format on both carriers, bins and detection; format 0
 prach, prach_load    in every subframe with all eight streams receiving every symbol
 prach_x2             formats 1 and 3 in subframe 9 with a commit that changes the PRACH
-                     settings at the next frame start (release)
+                     settings at the next frame start
 ===================  ==================================================================
 
-The runs marked release take a frame or more (5 to 7 million cycles) and stand
-in ``tb_rx_top.release``, which ``make rx-release`` runs.
+``reconfig_small`` and ``prach_x2`` take a frame or more (5 to 7 million
+cycles), so the landing list runs them in the team's simulator alone. The run
+marked release, ``reconfig_ok``, stands in ``tb_rx_top.release``, which
+``make rx-release`` and ``make regress`` run.
 
 Units
 -----

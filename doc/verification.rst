@@ -383,7 +383,7 @@ the runner calls ``check_accuracy.py`` (CFR bypassed) or ``check_cfr.py``
 Most runs last about one million cycles and cover two or three subframes
 after a quick lock (ADVANCE near its maximum). Runs that change settings at
 a frame boundary last a little over one frame. The 20-frame timing runs are
-a target of their own, run before a release.
+a target of their own, run before a release (see Run lists).
 
 ==================  =========================================  ==================
 Test                Stimulus                                   Capture check
@@ -481,13 +481,46 @@ the scoreboard up to the relock, ``STATUS`` through the drain, the lock
 cycle read back from ``TIME``, the event counters against the model once
 the flush has drained, and the port between the locks. The last lock runs
 to its end and gets the capture check. The two simulators draw different
-plans from the same seed. ``stress_s1`` fails in both and ``stress_s4`` in
-the simulator, because a relock that follows a ring abort can leave the
-flush busy for good (see Known issues).
+plans from the same seed. ``stress_s1`` and ``stress_s2`` are in the landing
+list, ``stress_s3`` and ``stress_s4`` in the release list.
 
 The accuracy target names 16QAM and 64QAM grids as well as QPSK. Software
 draws the modulation order of every descriptor at random, so each capture
 holds all three.
+
+Run lists
+~~~~~~~~~
+
+Each testbench has a landing list (``.tests``) and may have a release list
+(``.release``) beside its file list, one run a line as
+``name seed +plusargs @words``. ``make ci`` runs the landing lists and
+``make regress`` both, so a release runs every line.
+
+- The landing list holds every distinct case once, with the seed it has
+  always had. The other seeds of a case (``crand_s2`` to ``s8``,
+  ``rand_timing_b``, the unit runs ending in ``_s2`` or ``_s3``) stand in
+  the release list.
+- A run of a frame or more carries ``@in=verilator`` or ``@in=sim`` in the
+  landing list and runs there in that simulator alone. Each block keeps at
+  most three such runs per landing. The downlink's are ``crand_s1`` and the
+  two runs that gather the single-change frame-long cases,
+  ``frame_changes`` and ``cfr_switch_both``, all in Verilator for their
+  coverage. The single-change runs (``reconfig_6_100``, ``win_change``,
+  ``delay_change``, ``win_table``, ``win_table_full``, ``cfr_switch`` and
+  ``cfr_switch_s1``) are in the release list.
+- ``make regress`` ignores ``@in=`` and runs both lists in both simulators,
+  the 20-frame runs included, and the receive block's release runs.
+  ``make timing20`` and ``make rx-release`` run parts of it in the team's
+  simulator alone.
+- A line ``@quick-build`` builds the testbench's Verilator model without C++
+  optimization. It is set for the unit testbenches whose runs take seconds,
+  where the optimized compile took minutes.
+
+The runner prints the lines that a landing list keeps to the other
+simulator, so none is left out unseen. Line and branch coverage and the
+cover bins are measured on the landing list's Verilator runs. A bin that
+only the release list reaches is marked ``release`` in
+``dv/cover_unmet.txt``.
 
 Coverage
 ~~~~~~~~

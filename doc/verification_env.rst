@@ -587,9 +587,10 @@ Run                    Cycles       Symbols per stream    Worst symbol
 ``relock_one_off``     5,315,885    10 and 10             70.09 dB
 =====================  ===========  ====================  ================
 
-Release runs are listed in ``dv/top/tb_top.release``, in the same format as
-``tb_top.tests``, so CI does not pick them up. ``make timing20`` runs all
-four, ``NPROC`` at a time. ``frames_short`` runs ``frames20`` for 1.2 million
+These four runs stand in ``dv/top/tb_top.release`` with the other release
+runs, in the same format as ``tb_top.tests``, so a landing does not run them.
+``make timing20`` runs the four, ``NPROC`` at a time, and ``make regress``
+runs them in both simulators. ``frames_short`` runs ``frames20`` for 1.2 million
 cycles in CI, with the stream checker as well.
 
 ``+cycles=N`` changes the length of a run, counted from the locking pulse.
@@ -607,17 +608,13 @@ A few tests take a setting from the command line as well:
 The ``reconfig``, ``win_change``, ``delay_change``, ``win_table``,
 ``cfr_switch`` and ``crand`` runs need a frame boundary, which comes no
 earlier than 4,981,277 cycles after the lock, so each simulates 5.2 to 5.6
-million cycles (a ``crand`` run is 5,532,797 cycles from the lock). In the
-last full CI run, with eight runs at a time on eight shared cores, each took
-240 to 310 s in the simulator and 420 to 720 s in Verilator with coverage,
-its capture check included, and the other top-level runs took 27 to 160 s
-in the simulator. A frame-long Verilator run has taken up to 960 s on a more
-heavily loaded machine, past the runner's default limit of 900 s a run, so
-``make test-verilator`` raises ``--timeout`` to 2,400 s. The two relock runs
-of the release list take 70 to 80 s each, and each 20-frame run 17 to 24
-minutes with its stream check.
+million cycles (a ``crand`` run is 5,532,797 cycles from the lock). With
+eight runs at a time on eight cores, such a run took 22 to 29 s in the
+simulator and 61 to 74 s in Verilator with coverage, its capture check
+included. The
+landing list keeps three of them, each in Verilator alone (see Run lists in
+the verification plan).
 ``win_table_full`` needs the same frame boundary and runs 5,183,731 cycles.
 The quick relock runs take 455,291 (``+advance_max``) and 555,290 cycles,
-about a minute each in the simulator.
-The passing stress runs take 366,451 to 713,833 cycles, 20 to 40 s in the
-simulator and 45 to 65 s in Verilator.
+and the stress runs 366,451 to 713,833 cycles. Measured the same way, each
+took 5 to 7 s in the simulator and 6 to 11 s in Verilator.

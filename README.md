@@ -103,25 +103,36 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs lint and elab, then the tests, the proofs and the mutants side by
-side, and last the coverage report:
+It runs, in phases that each fill the cores, lint, elab, the model
+self-tests and the proofs, then the landing's run lists in both simulators,
+the mutants, and last the coverage report:
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design, waivers in `rtl/lint/verilator.vlt` with their reasons |
 | `make elab` | the synthesis tool's design lint: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | the model self-tests, then every unit and top-level testbench in the team's simulator and again in Verilator from a random initial state, with coverage counting |
-| `make coverage` | line and branch coverage of the RTL merged over all passing Verilator runs, unit and top level, against 90 %, and the test plan's covergroup bins |
+| `make test` | the model self-tests, then the landing list (the `.tests` file beside each testbench) in the team's simulator and again in Verilator from a random initial state, with coverage counting |
+| `make coverage` | line and branch coverage of the RTL merged over the passing Verilator runs of the landing list, unit and top level, against 90 %, and the test plan's covergroup bins |
 | `make formal` | SymbiYosys proofs of the page allocator, the scheduler's progress and its hand-off to the CP unit |
 | `make mutants` | the 46 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, and the four deliberate test bugs of `dv/mutants/test_bugs.tsv` against their tests |
 
-Before a release, `make timing20` runs the two 20-frame timing runs and two
-relock runs, `make rx-release` the receive block's frame-long runs, `make synth` synthesizes the whole design and reports its
-storage, `make equiv-synth-tba_top` proves the synthesized design equal to
-its RTL, and `make pnr`, `make equiv` and `make gatesim` lay out every unit,
-prove each routed netlist equal to its RTL and run the synthesized top from
-an unknown state. Layout
-runs unit by unit at full size from `syn/config.mk` and `syn/tba.sdc`.
+Tests come in two lists. The landing list, which `make ci` runs, holds
+every distinct case once. A line marked `@in=` runs in one simulator only,
+which is the case for the runs of a frame or more, at most three per block.
+The release list adds the `.release` file beside each testbench: the same
+cases with their other seeds, the single-change frame-long runs, the 20-frame
+timing runs and the receive block's other frame-long runs. `make regress`
+runs both lists, every line in both simulators, and a release passes it.
+`make timing20` runs the four 20-frame and relock runs of the downlink's
+release list and `make rx-release` the receive top level's release list, both
+in the team's simulator alone.
+
+Before a release, besides `make regress`, `make synth` synthesizes the whole
+design and reports its storage, `make equiv-synth-tba_top` proves the
+synthesized design equal to its RTL, and `make pnr`, `make equiv` and
+`make gatesim` lay out every unit, prove each routed netlist equal to its RTL
+and run the synthesized top from an unknown state. Layout runs unit by unit
+at full size from `syn/config.mk` and `syn/tba.sdc`.
 
 The machine needs the tools listed in `tools/README.rst`, Python 3 with the
 packages of `requirements-dev.txt` (CI installs them), and `FLOW_HOME`
