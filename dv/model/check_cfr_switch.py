@@ -49,6 +49,33 @@ def compare(model, capture, ant):
     return results, dut, out, live, checked, unsettled
 
 
+def on(bank, number):
+    return ((bank.cfr_bypass >> number) & 1) == 0
+
+
+def shown_stages(config):
+    """Stages that must show the switch.
+
+    The first stage that is on in some bank always does. A later stage does
+    when it is on in every bank and its threshold is below that of every
+    earlier stage that is on, so that it takes peaks of its own. Above an
+    earlier stage it sees little more than that stage's regrowth.
+    """
+    banks = [bank for _, bank in config.banks]
+    shown = []
+    for number in range(cm.STAGES):
+        if not any(on(bank, number) for bank in banks):
+            continue
+        if not shown:
+            shown.append(number)
+        elif all(on(bank, number) and
+                 all(bank.cfr_thresh[number] < bank.cfr_thresh[k]
+                     for k in range(number) if on(bank, k))
+                 for bank in banks):
+            shown.append(number)
+    return shown
+
+
 def measure(capture):
     config = capture.config
     if len(config.banks) < 2:
@@ -60,9 +87,7 @@ def measure(capture):
     for car, ant, slot in model.missing_in(capture.first_slot, capture.end_slot):
         failures.append("carrier %d antenna %d frame %d subframe %d symbol %d is transmitted "
                         "but not listed" % (car, ant, slot.frame, slot.subframe, slot.symbol))
-    # the switch must show in the first stage that is on in some bank
-    shown = next(number for number in range(cm.STAGES)
-                 if any(((bank.cfr_bypass >> number) & 1) == 0 for _, bank in config.banks))
+    shown = shown_stages(config)
     rows = []
     first = capture.first_slot
     count = capture.end_slot - first
@@ -79,14 +104,14 @@ def measure(capture):
                    for f in range(1, capture.n_frames + 1)]
         near = [sum(1 for n, _ in r.peaks for m in markers if abs(n - m) <= NEAR and shows[n])
                 for r in results]
-        before = sum(1 for n, f in results[shown].peaks for m in markers
-                     if m - NEAR <= n < m and shows[n])
-        after = sum(1 for n, f in results[shown].peaks for m in markers
-                    if m <= n <= m + NEAR and shows[n])
+        before = [sum(1 for n, f in results[number].peaks for m in markers
+                      if m - NEAR <= n < m and shows[n]) for number in shown]
+        after = [sum(1 for n, f in results[number].peaks for m in markers
+                     if m <= n <= m + NEAR and shows[n]) for number in shown]
         worst = int(np.argmax(np.where(checked, deviation, -1)))
         rows.append((ant, int(checked.sum()), float(deviation[worst]),
                      [len(r.peaks) for r in results], [len(r.skipped) for r in results], near,
-                     len(ambiguous), (before, after), sum(r.ties for r in results),
+                     len(ambiguous), list(zip(before, after)), sum(r.ties for r in results),
                      int((unsettled & live).sum()), excused))
         if over.size:
             cycle = config.base + tm.CYC_PER_DAC * (first + int(over[0]))
@@ -94,13 +119,14 @@ def measure(capture):
                             "first at cycle %d (largest %.1f LSB at cycle %d)"
                             % (ant, over.size, TOLERANCE, cycle, deviation[worst],
                                config.base + tm.CYC_PER_DAC * (first + worst)))
-        if not near[shown]:
-            failures.append("antenna %d: no stage %d peak within %d samples of a frame marker, "
-                            "the run cannot show the switch" % (ant, shown, NEAR))
-        frames_seen = set(f for n, f in results[shown].peaks if shows[n])
-        if len(frames_seen) < 2:
-            failures.append("antenna %d: stage %d takes checked peaks with the settings of %d "
-                            "frame only" % (ant, shown, len(frames_seen)))
+        for number in shown:
+            if not near[number]:
+                failures.append("antenna %d: no stage %d peak within %d samples of a frame "
+                                "marker, the run cannot show the switch" % (ant, number, NEAR))
+            frames_seen = set(f for n, f in results[number].peaks if shows[n])
+            if len(frames_seen) < 2:
+                failures.append("antenna %d: stage %d takes checked peaks with the settings of "
+                                "%d frame only" % (ant, number, len(frames_seen)))
         if excused > MAX_EXCUSED * live.sum():
             failures.append("antenna %d: %d of %d transmitted samples differ next to "
                             "ambiguous peaks, above %.0f %%" % (ant, excused, int(live.sum()),
@@ -118,7 +144,8 @@ def main(argv):
     except (tm.ModelError, OSError) as error:
         print("RESULT: FAIL %s" % error)
         return 1
-    print("switch shown by stage %d, peaks per stage 0 and 1" % shown)
+    print("switch shown by stage %s, peaks per stage 0 and 1"
+          % " and ".join(str(number) for number in shown))
     print("%-4s %10s %14s %12s %8s %12s %10s %6s %10s %8s %14s"
           % ("ant", "samples", "max diff LSB", "peaks", "skips", "near marker", "ambiguous",
              "ties", "unsettled", "excused", "before after"))
@@ -126,7 +153,8 @@ def main(argv):
             in rows:
         print("%-4d %10d %14.1f %12s %8s %12s %10d %6d %10d %8d %14s"
               % (ant, count, largest, "%d %d" % tuple(peaks), "%d %d" % tuple(skips),
-                 "%d %d" % tuple(near), ambiguous, ties, unsettled, excused, "%d %d" % sides))
+                 "%d %d" % tuple(near), ambiguous, ties, unsettled, excused,
+                 " ".join("%d %d" % side for side in sides)))
     return sc.verdict(failures)
 
 
