@@ -21,6 +21,7 @@ package tba_env_pkg;
   `include "tba_stim.sv"
   `include "tba_tests_rand.sv"
   `include "tba_tests_relock.sv"
+  `include "tba_tests_frame.sv"
   `include "tba_tests_stress.sv"
   `include "tba_tests.sv"
   `include "tba_tests_timing.sv"

@@ -179,7 +179,12 @@ class tba_tests extends tba_test_base;
         limits.run(name, cfg);
         return;
       end
-      "cfr_switch_s1": begin
+      "frame_changes": begin
+        tba_frame_tests frame = new(env);
+        frame.run(name, cfg);
+        return;
+      end
+      "cfr_switch_s1", "cfr_switch_both": begin
         tba_cfr1_tests cfr1 = new(env);
         cfr1.run(name, cfg);
         return;
