@@ -56,6 +56,8 @@ class tba_cfr1_tests extends tba_table_tests;
     next.cfr_thresh[0] = 16'd5000;
     next.cfr_thresh[1] = 16'd4200;
     next.set_cfr_pulse(21, 0.15);
+    // long reads, still inside 2 us, to fill every read slot of the DMA
+    env.ddr.lat_min = 600;
     switch_at_frame(cfg, next);
   endtask
 endclass
