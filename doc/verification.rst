@@ -258,10 +258,13 @@ antenna takes threshold, bypass, pulse length and pulse table of frame f at
 that antenna's frame marker (sample 0 of frame f leaving with frame f's
 delay), and a peak takes its whole pulse from the settings in force at its
 own sample. A sample may differ from the model by the sample bound of the
-Accuracy section plus 6 LSB for the CORDIC. The check fails if an antenna has
-no peak within 200 samples of a frame marker in the first stage that is on in
-some bank, or if that stage has no matched peak with the settings of each
-frame, because such a run cannot show the switch.
+Accuracy section plus 6 LSB for the CORDIC. The switch must show in the
+first stage that is on in some bank, and in a later stage that is on in
+every bank with its threshold below that of every earlier stage that is on,
+because such a stage takes peaks of its own. The check fails if an antenna
+has no peak within 200 samples of a frame marker in one of these stages, or
+if one of them has no matched peak with the settings of each frame, because
+such a run cannot show the switch.
 
 The model cannot decide a peak whose comparison with a neighbour or with the
 threshold is closer than the input error the stage allows for: 9.5 LSB for
@@ -273,8 +276,8 @@ in samples left unsettled by stage 0. Every settled sample must match. An
 unsettled sample that differs is excused and counted, and the check fails if
 more than 1 % of an antenna's transmitted samples are excused. The summary
 gives per antenna the ambiguous decisions, the threshold ties among them,
-the unsettled and excused samples, and the matched peaks of the checked stage
-in the 200 samples before and after each marker.
+the unsettled and excused samples, and the matched peaks of each checked
+stage in the 200 samples before and after each marker.
 
 In ``cfr_switch_s1`` stage 1 finds about 7,800 peaks per antenna, skips about
 480 of them, and the samples it leaves unsettled are about 14 % of the
@@ -385,64 +388,74 @@ after a quick lock (ADVANCE near its maximum). Runs that change settings at
 a frame boundary last a little over one frame. The 20-frame timing runs are
 a target of their own, run before a release.
 
-==================  =========================================  ==================
-Test                Stimulus                                   Capture check
-==================  =========================================  ==================
-``smoke``           one carrier, 100 RBs, FDD                  accuracy
-``full_accuracy``   both carriers, 100 RBs, one extended-CP    accuracy
-                    subframe per carrier, W = 32 on carrier 1
-``rand_timing``     random RB counts, CP masks, NCO, gains,    accuracy
-                    TDD pattern, DwPTS and antenna delays
-``cfr_papr``        both carriers, CFR on at 8 dB              PAPR and EVM
-``reset_relock``    reset with reads in flight, new lock       accuracy
-``late_desc``       descriptors made visible at their          none
-                    deadline and one cycle after
-``cp_ext_win``      normal and extended CP meeting with        accuracy
-                    W = 64
-``dwpts_guard``     TDD with special subframe 0, W = 64,       PAPR, EVM, zeros
-                    CFR on
-``reconfig_6_100``  carrier 0 from 6 to 100 RBs at a frame     accuracy
-                    boundary while carrier 1 runs, DwPTS
-                    24144 Ts
-``win_table``       window tables and W of both carriers       accuracy
-                    changed at a frame boundary while both
-                    carriers transmit
-``cfr_switch``      CFR thresholds, pulse and length changed   CFR model, sample
-                    at a frame boundary, delays 0 and 63       by sample
-``win_table_full``  one tone per symbol at 0.79 of full        accuracy, no
-                    scale, W from 32 to 64 taps (carrier 0)    saturation event
-                    and 64 to 24 (carrier 1) at a frame
-                    boundary
-``relock_quick``    relock in mid-symbol with CFR at 6 dB      CFR model, sample
-                    above the RMS, a pulse inside the drain,   by sample
-                    new lock as soon as the flush ends; the    (accuracy with
-                    runs ``relock_quick_bypass`` (CFR          CFR bypassed)
-                    bypassed) and ``relock_quick_max``
-                    (ADVANCE at ADVANCE_MAX, new window and
-                    pulse tables at the first commit, 16
-                    cycles after the lock) vary it
-``cfr_switch_s1``   stage 0 bypassed, stage 1 threshold,       CFR model, sample
-                    pulse and length changed at a frame        by sample
-                    boundary, delays 0, 63, 17 and 40
-``stress_s1`` to    three to five locks in one run, each       accuracy (s1, s3)
-``stress_s4``       relocked at a random point (first 200      or CFR model,
-                    cycles, before the first frame start,      sample by sample
-                    inside a symbol or anywhere in subframe    (s2, s4), of the
-                    0), pulses inside the drain and at the     last lock
-                    earliest lock, ring aborts, table writes
-                    held by the table load with doorbells
-                    behind them, CFR on and off, random banks
-                    and DDR knobs
-``crand_s1`` to     constrained-random banks for two frames    accuracy
-``crand_s8``        (RB counts, carriers up to the band
-                    edges and at the closest spacing, CP per
-                    subframe and carrier, FDD and TDD with
-                    special subframes 0 to 3, W, delays,
-                    gains), the second committed while
-                    traffic runs, doorbells before, at and
-                    after their deadlines, random DDR
-                    latency and back-pressure
-==================  =========================================  ==================
+===================  =========================================  ==================
+Test                 Stimulus                                   Capture check
+===================  =========================================  ==================
+``smoke``            one carrier, 100 RBs, FDD                  accuracy
+``full_accuracy``    both carriers, 100 RBs, one extended-CP    accuracy
+                     subframe per carrier, W = 32 on carrier 1
+``rand_timing``      random RB counts, CP masks, NCO, gains,    accuracy
+                     TDD pattern, DwPTS and antenna delays
+``cfr_papr``         both carriers, CFR on at 8 dB              PAPR and EVM
+``reset_relock``     reset with reads in flight, new lock       accuracy
+``late_desc``        descriptors made visible at their          none
+                     deadline and one cycle after
+``cp_ext_win``       normal and extended CP meeting with        accuracy
+                     W = 64
+``dwpts_guard``      TDD with special subframe 0, W = 64,       PAPR, EVM, zeros
+                     CFR on
+``reconfig_6_100``   carrier 0 from 6 to 100 RBs at a frame     accuracy
+                     boundary while carrier 1 runs, DwPTS
+                     24144 Ts
+``win_table``        window tables and W of both carriers       accuracy
+                     changed at a frame boundary while both
+                     carriers transmit
+``cfr_switch``       CFR thresholds, pulse and length changed   CFR model, sample
+                     at a frame boundary, delays 0 and 63       by sample
+``win_table_full``   one tone per symbol at 0.79 of full        accuracy, no
+                     scale, W from 32 to 64 taps (carrier 0)    saturation event
+                     and 64 to 24 (carrier 1) at a frame
+                     boundary
+``relock_quick``     relock in mid-symbol with CFR at 6 dB      CFR model, sample
+                     above the RMS, a pulse inside the drain,   by sample
+                     new lock as soon as the flush ends; the    (accuracy with
+                     runs ``relock_quick_bypass`` (CFR          CFR bypassed)
+                     bypassed) and ``relock_quick_max``
+                     (ADVANCE at ADVANCE_MAX, new window and
+                     pulse tables at the first commit, 16
+                     cycles after the lock) vary it
+``cfr_switch_s1``    stage 0 bypassed, stage 1 threshold,       CFR model, sample
+                     pulse and length changed at a frame        by sample
+                     boundary, delays 0, 63, 17 and 40
+``stress_s1`` to     three to five locks in one run, each       accuracy (s1, s3)
+``stress_s4``        relocked at a random point (first 200      or CFR model,
+                     cycles, before the first frame start,      sample by sample
+                     inside a symbol or anywhere in subframe    (s2, s4), of the
+                     0), pulses inside the drain and at the     last lock
+                     earliest lock, ring aborts, table writes
+                     held by the table load with doorbells
+                     behind them, CFR on and off, random banks
+                     and DDR knobs
+``crand_s1`` to      constrained-random banks for two frames    accuracy
+``crand_s8``         (RB counts, carriers up to the band
+                     edges and at the closest spacing, CP per
+                     subframe and carrier, FDD and TDD with
+                     special subframes 0 to 3, W, delays,
+                     gains), the second committed while
+                     traffic runs, doorbells before, at and
+                     after their deadlines, random DDR
+                     latency and back-pressure
+``frame_changes``    carrier 0 from 6 to 100 RBs with its IFFT  accuracy, no
+                     shifts, W from 0 to 64 and a new NCO,      saturation event
+                     carrier 1 at 0.79 of full scale from a
+                     32-tap raised cosine to a 16-tap linear
+                     ramp with a new NCO, delays growing and
+                     shrinking, a missing and a bad pulse,
+                     all at one frame boundary
+``cfr_switch_both``  both CFR stages on, thresholds, pulse      CFR model, sample
+                     and length changed at a frame boundary,    by sample
+                     delays 0, 63, 17 and 40
+===================  =========================================  ==================
 
 Window table changes are checked by the model, which takes both windows of
 a symbol from its own table and W. In ``win_table`` and ``win_change`` the

@@ -319,116 +319,130 @@ otherwise, both carriers have 100 RBs, FDD, normal CP, W = 0, CFR bypassed,
 antenna delays 0 and a ring of 64 entries, and the descriptors cover the
 whole RB range.
 
-==================  =========================================================
-Test                Stimulus
-==================  =========================================================
-``smoke``           carrier 0 only; antenna 1 shares the grid of antenna 0,
-                    antenna 2 has an all-zero grid; a stray frame pulse;
-                    accuracy check, in which antenna 2 must be exactly zero
-``full``            random QPSK, 16QAM and 64QAM grids, an extended-CP
-                    subframe on each carrier, W = 0 and 32, accuracy check
-``rand``            random RB counts with the specified shift schedule,
-                    random RB ranges, NCO offsets, gains, antenna delays and
-                    CP mask, subframes 0 and 1 special with a random DwPTS
-                    configuration, rings of 8 entries, accuracy check
-``odd_rb``          75 and 15 RBs, every RB range ending at RB N / 2, which
-                    spans DC, accuracy check
-``cfr``             NCO offsets, W = 16, both CFR stages at 8 dB above the
-                    expected RMS, PAPR and EVM check
-``reset``           block reset with reads in flight, new settings, rings and
-                    buffers, lock at a new pulse, accuracy check of the second
-                    lock
-``late_desc``       one doorbell one cycle after its symbol's deadline and one
-                    exactly at its deadline, a descriptor with no RB (invalid,
-                    its symbol zero), interrupt status and ``o_irq``
-``cp_ext_win``      an extended-CP subframe after a normal-CP one, W = 64 on
-                    both carriers, accuracy check
-``dwpts``           TDD with special subframe configuration 0, W = 64 on
-                    carrier 0, CFR on, exact zeros in the guard period
-``reconfig``        carrier 0 from 6 to 100 RBs at the first frame boundary
-                    while carrier 1 runs, the next pulse one cycle late
-                    (two pulse errors), accuracy check over both frames
-``bus_err``         SLVERR on a grid beat, a descriptor read and a status
-                    write, accuracy check
-``relock``          ``CTRL.RELOCK`` in mid-traffic, rings enabled again once
-                    the flush is over, new settings, lock at a new pulse,
-                    silence between the locks, accuracy check
-                    (``+relock_offset=N`` locks again to the old train moved
-                    by N cycles, at its first pulse at least 30,000 cycles
-                    after the relock)
-``ring_abort``      carrier 1's ring aborted with reads in flight, idle
-                    state, ``RING1_IDLE`` and ``o_irq``, ring 0 still running,
-                    restart 100,000 cycles later, antenna 1 showing carrier 1
-                    alone, accuracy check from the end of the unsettled
-                    symbols
-``grid_late``       the last burst of one grid (carrier 1, antenna 3) held
-                    300 cycles past its grid deadline, antenna 3 showing
-                    carrier 1 alone, exact zeros in the symbol, grid-late
-                    counter and status, accuracy check
-``win_change``      carrier 0 from W = 0 to 64 and to a new NCO frequency,
-                    and carrier 1 from one 32-tap table to another, at the
-                    first frame boundary,
-                    subframes 9 and 0 sent and the rest uplink, accuracy check
-                    across the boundary
-``delay_change``    antenna delays 0, 8, 63, 20 changed to 8, 0, 10, 20 at the
-                    same boundary, accuracy check
-``meters``          two special subframes with delays 0, 5, 0, 33: power
-                    windows of 2^10 samples read while symbols play, peak, clip
-                    count and the DAC saturation counter read in the guard
-                    periods, peak and clip cleared on two antennas each,
-                    accuracy check
-``desc_lead_min``   DESC_LEAD 8,704, every read at 983 cycles with no DDR
-                    stall, carrier 1's doorbell in its deadline cycle and
-                    carrier 0's a few cycles before, no grid late, accuracy
-                    check
-``frames20``        +frames=N frames (20 by default) of a TDD pattern with
-                    DwPTS changes, checked in pieces, below
-``full_load``       +frames=N frames (20 by default) of FDD with all eight
-                    streams sending every symbol, below
-``stream_smoke``    both carriers at full load, W = 32 on carrier 1, delays
-                    0, 63, 17 and 40, 2.3 million cycles checked in pieces by
-                    the stream checker
-``win_table``       subframes 9 and 0 sent and the rest uplink, both carriers
-                    change window table and W at the first frame boundary
-                    (carrier 0 from a 32-tap raised cosine to a 64-tap linear
-                    ramp, carrier 1 from a 64-tap linear ramp to a 16-tap
-                    raised cosine), accuracy check
-``cfr_switch``      the same frames with CFR on, thresholds about 7 dB above
-                    the RMS (stage 1 above stage 0, so it sees few peaks),
-                    delays 0, 63, 0 and 63, thresholds, pulse and length (63
-                    to 31 taps) changed at the first frame boundary, checked
-                    sample by sample against the peak-cancellation model
-``cfr_switch_s1``   the same frames with stage 0 bypassed, so stage 1 sees
-                    the mixer output, delays 0, 63, 17 and 40, stage 1
-                    threshold from 6,400 to 4,400 (about 2.0 and 1.4 times
-                    the RMS) and pulse from 47 to 21 taps at the first frame
-                    boundary, stage 0 threshold changed as well, checked
-                    sample by sample against the peak-cancellation model
-``crand``           a random bank for each of the first two frames, the
-                    second written and committed while the first plays,
-                    random rings, RB ranges, timed doorbells and DDR knobs,
-                    run to the end of subframe 0 of the second frame plus
-                    60,000 cycles, accuracy check (runs ``crand_s1`` to
-                    ``crand_s8``)
-``win_table_full``  ``win_table`` with one tone per symbol at 0.79 of full
-                    scale (15 RBs, IFFT unshifted), carrier 0 from 32 to 64
-                    raised-cosine taps, carrier 1 from 64 to 24, delays 0, 5,
-                    0 and 63, no saturation event, accuracy check
-``relock_quick``    three symbols of special subframe 0 on both carriers,
-                    CFR at 6 dB above the RMS, delays 0, 63, 17 and 40, DDR
-                    latency 20 to 200 cycles, relock in the middle of the
-                    third symbol, a pulse 600 cycles later that must be
-                    ignored, a new pulse two cycles after ``STATUS`` shows the
-                    flush over, then FDD with new tables and ADVANCE_MAX -
-                    150,000, checked with ``check_cfr_exact.py``
-                    (``+bypass``: CFR bypassed, accuracy check;
-                    ``+advance_max``: ADVANCE_MAX, first commit 16 cycles
-                    after the lock)
-``stress``          three to five locks with random banks, relocks, pulses,
-                    ring aborts and table writes, below (runs ``stress_s1``
-                    to ``stress_s4``, ``+cfr``: CFR on in the last lock,
-                    checked with ``check_cfr_exact.py``)
-==================  =========================================================
+===================  =========================================================
+Test                 Stimulus
+===================  =========================================================
+``smoke``            carrier 0 only; antenna 1 shares the grid of antenna 0,
+                     antenna 2 has an all-zero grid; a stray frame pulse;
+                     accuracy check, in which antenna 2 must be exactly zero
+``full``             random QPSK, 16QAM and 64QAM grids, an extended-CP
+                     subframe on each carrier, W = 0 and 32, accuracy check
+``rand``             random RB counts with the specified shift schedule,
+                     random RB ranges, NCO offsets, gains, antenna delays and
+                     CP mask, subframes 0 and 1 special with a random DwPTS
+                     configuration, rings of 8 entries, accuracy check
+``odd_rb``           75 and 15 RBs, every RB range ending at RB N / 2, which
+                     spans DC, accuracy check
+``cfr``              NCO offsets, W = 16, both CFR stages at 8 dB above the
+                     expected RMS, PAPR and EVM check
+``reset``            block reset with reads in flight, new settings, rings and
+                     buffers, lock at a new pulse, accuracy check of the second
+                     lock
+``late_desc``        one doorbell one cycle after its symbol's deadline and one
+                     exactly at its deadline, a descriptor with no RB (invalid,
+                     its symbol zero), interrupt status and ``o_irq``
+``cp_ext_win``       an extended-CP subframe after a normal-CP one, W = 64 on
+                     both carriers, accuracy check
+``dwpts``            TDD with special subframe configuration 0, W = 64 on
+                     carrier 0, CFR on, exact zeros in the guard period
+``reconfig``         carrier 0 from 6 to 100 RBs at the first frame boundary
+                     while carrier 1 runs, the next pulse one cycle late
+                     (two pulse errors), accuracy check over both frames
+``bus_err``          SLVERR on a grid beat, a descriptor read and a status
+                     write, accuracy check
+``relock``           ``CTRL.RELOCK`` in mid-traffic, rings enabled again once
+                     the flush is over, new settings, lock at a new pulse,
+                     silence between the locks, accuracy check
+                     (``+relock_offset=N`` locks again to the old train moved
+                     by N cycles, at its first pulse at least 30,000 cycles
+                     after the relock)
+``ring_abort``       carrier 1's ring aborted with reads in flight, idle
+                     state, ``RING1_IDLE`` and ``o_irq``, ring 0 still running,
+                     restart 100,000 cycles later, antenna 1 showing carrier 1
+                     alone, accuracy check from the end of the unsettled
+                     symbols
+``grid_late``        the last burst of one grid (carrier 1, antenna 3) held
+                     300 cycles past its grid deadline, antenna 3 showing
+                     carrier 1 alone, exact zeros in the symbol, grid-late
+                     counter and status, accuracy check
+``win_change``       carrier 0 from W = 0 to 64 and to a new NCO frequency,
+                     and carrier 1 from one 32-tap table to another, at the
+                     first frame boundary,
+                     subframes 9 and 0 sent and the rest uplink, accuracy check
+                     across the boundary
+``delay_change``     antenna delays 0, 8, 63, 20 changed to 8, 0, 10, 20 at the
+                     same boundary, accuracy check
+``meters``           two special subframes with delays 0, 5, 0, 33: power
+                     windows of 2^10 samples read while symbols play, peak, clip
+                     count and the DAC saturation counter read in the guard
+                     periods, peak and clip cleared on two antennas each,
+                     accuracy check
+``desc_lead_min``    DESC_LEAD 8,704, every read at 983 cycles with no DDR
+                     stall, carrier 1's doorbell in its deadline cycle and
+                     carrier 0's a few cycles before, no grid late, accuracy
+                     check
+``frames20``         +frames=N frames (20 by default) of a TDD pattern with
+                     DwPTS changes, checked in pieces, below
+``full_load``        +frames=N frames (20 by default) of FDD with all eight
+                     streams sending every symbol, below
+``stream_smoke``     both carriers at full load, W = 32 on carrier 1, delays
+                     0, 63, 17 and 40, 2.3 million cycles checked in pieces by
+                     the stream checker
+``win_table``        subframes 9 and 0 sent and the rest uplink, both carriers
+                     change window table and W at the first frame boundary
+                     (carrier 0 from a 32-tap raised cosine to a 64-tap linear
+                     ramp, carrier 1 from a 64-tap linear ramp to a 16-tap
+                     raised cosine), accuracy check
+``cfr_switch``       the same frames with CFR on, thresholds about 7 dB above
+                     the RMS (stage 1 above stage 0, so it sees few peaks),
+                     delays 0, 63, 0 and 63, thresholds, pulse and length (63
+                     to 31 taps) changed at the first frame boundary, checked
+                     sample by sample against the peak-cancellation model
+``cfr_switch_s1``    the same frames with stage 0 bypassed, so stage 1 sees
+                     the mixer output, delays 0, 63, 17 and 40, stage 1
+                     threshold from 6,400 to 4,400 (about 2.0 and 1.4 times
+                     the RMS) and pulse from 47 to 21 taps at the first frame
+                     boundary, stage 0 threshold changed as well, checked
+                     sample by sample against the peak-cancellation model
+``crand``            a random bank for each of the first two frames, the
+                     second written and committed while the first plays,
+                     random rings, RB ranges, timed doorbells and DDR knobs,
+                     run to the end of subframe 0 of the second frame plus
+                     60,000 cycles, accuracy check (runs ``crand_s1`` to
+                     ``crand_s8``)
+``win_table_full``   ``win_table`` with one tone per symbol at 0.79 of full
+                     scale (15 RBs, IFFT unshifted), carrier 0 from 32 to 64
+                     raised-cosine taps, carrier 1 from 64 to 24, delays 0, 5,
+                     0 and 63, no saturation event, accuracy check
+``relock_quick``     three symbols of special subframe 0 on both carriers,
+                     CFR at 6 dB above the RMS, delays 0, 63, 17 and 40, DDR
+                     latency 20 to 200 cycles, relock in the middle of the
+                     third symbol, a pulse 600 cycles later that must be
+                     ignored, a new pulse two cycles after ``STATUS`` shows the
+                     flush over, then FDD with new tables and ADVANCE_MAX -
+                     150,000, checked with ``check_cfr_exact.py``
+                     (``+bypass``: CFR bypassed, accuracy check;
+                     ``+advance_max``: ADVANCE_MAX, first commit 16 cycles
+                     after the lock)
+``stress``           three to five locks with random banks, relocks, pulses,
+                     ring aborts and table writes, below (runs ``stress_s1``
+                     to ``stress_s4``, ``+cfr``: CFR on in the last lock,
+                     checked with ``check_cfr_exact.py``)
+``frame_changes``    subframes 0, 1 and 9 of frame 0 and 0 of frame 1 sent, one
+                     commit with the changes of ``reconfig_6_100``,
+                     ``win_change``, ``delay_change``, ``win_table`` and
+                     ``win_table_full`` on streams and antennas where they do
+                     not hide each other, only the changed registers and table
+                     words written, CFR settings changed while bypassed, one
+                     missing and one bad pulse, no saturation event, accuracy
+                     check
+``cfr_switch_both``  the frames of ``cfr_switch`` with both stages on, stage 0
+                     at about 1.6 times the RMS and stage 1 below it, both
+                     thresholds and the pulse (47 to 21 taps) changed at the
+                     first frame boundary, delays 0, 63, 17 and 40, DDR latency
+                     600 to 983 cycles, checked sample by sample with every
+                     stage that takes peaks of its own showing the switch
+===================  =========================================================
 
 Relock stress
 ~~~~~~~~~~~~~
