@@ -854,3 +854,23 @@ def test_cfr_switch_check(tmp_path, capsys):
     assert code == 1 and "antenna 0:" not in out and "antenna 2:" not in out
     assert "antenna 1: " in out or "antenna 3: " in out
     assert "differ from the model" in out
+
+
+def test_cfr_switch_stages_shown():
+    import types
+    import check_cfr_switch
+
+    def config(*banks):
+        return types.SimpleNamespace(banks=[
+            (f, types.SimpleNamespace(cfr_bypass=bypass, cfr_thresh=list(thresh)))
+            for f, (bypass, thresh) in enumerate(banks)])
+
+    shown = check_cfr_switch.shown_stages
+    # stage 1 above stage 0 sees only its regrowth
+    assert shown(config((0, (7000, 7600)), (0, (6600, 7200)))) == [0]
+    assert shown(config((1, (7000, 6400)), (1, (6000, 4400)))) == [1]
+    assert shown(config((0, (5400, 4800)), (0, (5000, 4200)))) == [0, 1]
+    # below stage 0 in one bank only, or bypassed in one bank
+    assert shown(config((0, (5400, 4800)), (0, (5000, 5200)))) == [0]
+    assert shown(config((0, (5400, 4800)), (2, (5000, 4200)))) == [0]
+    assert shown(config((3, (5400, 4800)), (3, (5000, 4200)))) == []
