@@ -520,7 +520,14 @@ Each testbench has a landing list (``.tests``) and may have a release list
   ``frame_changes`` and ``cfr_switch_both``, all in Verilator for their
   coverage. The single-change runs (``reconfig_6_100``, ``win_change``,
   ``delay_change``, ``win_table``, ``win_table_full``, ``cfr_switch`` and
-  ``cfr_switch_s1``) are in the release list.
+  ``cfr_switch_s1``) are in the release list. Four of their sub-cases
+  cannot share the two gathered runs, because each carrier takes one
+  window change per commit and carrier 0 takes the RB change, so they run
+  in the release list only: a table change at an unchanged window length
+  (``win_change``, carrier 1), a table change from a non-zero length
+  (``win_table``, carrier 0), a window growth at full scale with two
+  full-scale carriers summed on one antenna (``win_table_full``), and a
+  stage 1 switch while stage 0 is bypassed (``cfr_switch_s1``).
 - ``make regress`` ignores ``@in=`` and runs both lists in both simulators,
   the 20-frame runs included, and the receive block's release runs.
   ``make timing20`` and ``make rx-release`` run parts of it in the team's
