@@ -11,17 +11,6 @@ reason.
 
    * - Item
      - Reason
-   * - CI wall time at the half-hour aim
-     - The last full ``make ci`` (``.ci/run`` on a clean clone with an empty
-       HOME) took 31.6 minutes on 8 cores, against the aim of 30, while the
-       20-frame timing runs and the gate-level top-level run of the release
-       shared the machine for most of it. The runner now starts each
-       testbench's runs as soon as its own model is built, and the page census
-       assertion runs in linear time, which brought a frame-long Verilator
-       run from 9 to 12 minutes down to about 6. A run on an otherwise idle
-       machine was not made, so the aim is not shown to be met. Fifteen
-       frame-long top-level runs in the instrumented Verilator model remain
-       the long pole.
    * - Accuracy at low signal level
      - The error floor of the chain is about -78.5 dBFS. The 60 dB target
        holds at the tested levels (about -8 dBFS rms), but below about
@@ -67,15 +56,20 @@ reason.
        no page: that antenna is reported lost and the overrun counter counts
        it, so no data is corrupted, but the target of no lost slot under that
        load is not met. No run reaches that combination yet.
-   * - Receive runs that take a frame or more are release runs
-     - ``tb_rx_top:reconfig_ok``, ``reconfig_small`` (6 to 100 RBs and
-       compressed to uncompressed at a real commit while the other carrier
-       runs, review row X1) and ``prach_x2`` (the PRACH commit case, review
-       row X2) take 5 to 7 million cycles, so they stand in
-       ``tb_rx_top.release`` and run in ``make rx-release``, not in CI. All
-       three passed in the simulator on the RTL of this landing. CI covers X1
-       by ``reconfig_relock`` (the same change across a relock) and the unit
-       run ``tb_rxdma:size``, and X2 by ``tb_prach:x2``.
+   * - Frame-long sub-cases that run in the release list only
+     - Each block's landing list keeps at most three runs of a frame or
+       more. The downlink's single-change frame-long runs are gathered into
+       ``frame_changes`` and ``cfr_switch_both``, but four of their
+       sub-cases cannot share those runs, because each carrier takes one
+       window change per commit and carrier 0 takes the RB change: a window
+       table change at an unchanged length (``win_change``, carrier 1), a
+       table change from a non-zero length (``win_table``, carrier 0), a
+       window growth at full scale with two full-scale carriers summed on
+       one antenna (``win_table_full``), and a stage 1 switch while stage 0
+       is bypassed (``cfr_switch_s1``). They run in ``make regress`` only.
+       The receive block's ``reconfig_ok`` (6 to 100 RBs at a real commit
+       with strides that hold) is a release run too, beside
+       ``reconfig_small`` and ``prach_x2`` in the landing list.
    * - Receive block not laid out
      - ``make pnr``, ``make equiv`` and the gate-level runs cover the downlink
        units only. The receive block was synthesized at the slow corner
@@ -115,16 +109,3 @@ reason.
        downlink block is unchanged (``make synth``), but ``make pnr``,
        ``make equiv``, ``make equiv-synth-tba_top``, the gate-level runs and
        ``make timing20`` were not run again in this landing.
-   * - CI processor time over 120 core-minutes
-     - A clean clone's ``.ci/run`` on 8 cores passed in 25.3 minutes of wall
-       time and 192 core-minutes (user and system time of the whole run),
-       against the aim of 120. The receive block's share, measured apart, is about
-       60 core-minutes: 16 for its runs in the team's simulator, 37 for
-       Verilator with coverage (about 16 of them building the models, the
-       write master's unit testbench alone 5), and a few for its mutants and
-       lints. The rest is the downlink block's suite, unchanged by this work.
-       On a machine with two cores the whole run would take about 100
-       minutes, close to CI's limit of 120. This is the first measurement; a
-       second attempt should cut the build time of the receive unit
-       testbenches in Verilator and move duplicate seeds to release lists.
-
