@@ -340,7 +340,8 @@ Unit            Cases
 ==============  ==============================================================
 tba_fft         bit-exact output against a fixed-point model of the specified
                 scaling and rounding, and against ``numpy.fft`` within the
-                rounding bound, back-to-back jobs, saturation counter
+                rounding bound, back-to-back jobs, saturation counter, job
+                named by each saturation among back-to-back jobs
 tba_sched       earliest-deadline order, ties by stream, zero jobs at the grid
                 and start deadlines, page allocation under offset carriers
                 (pool high-water mark), flush

@@ -19,7 +19,9 @@ module tba_fft
     output logic                   o_job_done_valid,
     output job_id_t                o_job_done,
     output logic                   o_busy,
-    output evt_t                   o_evt
+    output evt_t                   o_evt,
+    output logic      [ N_TAG-1:0] o_sat_job_valid,   // one lane per job table entry
+    output job_id_t   [ N_TAG-1:0] o_sat_job
 );
 
   localparam int unsigned JOBS_W = $clog2(N_TAG + 1);
@@ -74,8 +76,11 @@ module tba_fft
   fft_tag_t [  FFT_STAGES:0] stage_tag;
   cplx18_t  [  FFT_STAGES:0] stage_data;
   logic     [FFT_STAGES-1:0] bf_sat;
+  fft_tag_t [FFT_STAGES-1:0] bf_sat_tag;
   logic     [ FFT_PAIRS-1:0] tw_sat;
+  fft_tag_t [ FFT_PAIRS-1:0] tw_sat_tag;
   logic                      wr_sat;
+  fft_tag_t                  wr_sat_tag;
 
   assign stage_sop[0]  = in_sop_r;
   assign stage_tag[0]  = in_tag_r;
@@ -107,7 +112,8 @@ module tba_fft
         .o_sop_early(bf_sop_early),
         .o_tag      (bf_tag),
         .o_data     (bf_data),
-        .o_sat      (bf_sat[s])
+        .o_sat      (bf_sat[s]),
+        .o_sat_tag  (bf_sat_tag[s])
     );
 
     if (s % 2 == 1) begin : g_twiddle
@@ -122,7 +128,8 @@ module tba_fft
           .o_sop      (stage_sop[s+1]),
           .o_tag      (stage_tag[s+1]),
           .o_data     (stage_data[s+1]),
-          .o_sat      (tw_sat[s/2])
+          .o_sat      (tw_sat[s/2]),
+          .o_sat_tag  (tw_sat_tag[s/2])
       );
     end else begin : g_direct
       assign stage_sop[s+1]  = bf_sop;
@@ -136,6 +143,7 @@ module tba_fft
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_sop       (stage_sop[FFT_STAGES]),
+      .i_tag       (stage_tag[FFT_STAGES]),
       .i_pages     (pages_tab_r[stage_tag[FFT_STAGES]]),
       .i_id        (id_tab_r[stage_tag[FFT_STAGES]]),
       .i_data      (stage_data[FFT_STAGES]),
@@ -145,7 +153,8 @@ module tba_fft
       .o_pool_wdata(o_pool_wdata),
       .o_done_valid(o_job_done_valid),
       .o_done      (o_job_done),
-      .o_sat       (wr_sat)
+      .o_sat       (wr_sat),
+      .o_sat_tag   (wr_sat_tag)
   );
 
   // BUSY AND EVENTS
@@ -168,6 +177,37 @@ module tba_fft
 
   assign o_busy = busy_r;
   assign o_evt  = evt_r;
+
+  // SATURATION PER JOB
+  // A lane is valid in the cycle of o_evt.sat_fft and names the job of each entry whose sample
+  // saturated. Several jobs can saturate in one cycle at different stages.
+  logic [N_TAG-1:0] sat_hit;
+  logic [N_TAG-1:0] sat_job_valid_r;
+
+  always_comb begin
+    sat_hit = '0;
+    for (int t = 0; t < N_TAG; t++) begin
+      for (int s = 0; s < FFT_STAGES; s++) begin
+        sat_hit[t] |= bf_sat[s] && (bf_sat_tag[s] == TAG_W'(t));
+      end
+      for (int p = 0; p < FFT_PAIRS; p++) begin
+        sat_hit[t] |= tw_sat[p] && (tw_sat_tag[p] == TAG_W'(t));
+      end
+      sat_hit[t] |= wr_sat && (wr_sat_tag == TAG_W'(t));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sat_job_valid_r <= '0;
+    end else begin
+      sat_job_valid_r <= sat_hit;
+    end
+  end
+
+  // An entry is rewritten only after its job is done, which is never before its last event
+  assign o_sat_job_valid = sat_job_valid_r;
+  assign o_sat_job       = id_tab_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -210,6 +250,56 @@ module tba_fft
   a_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pool_we |-> o_busy)
   else $error("tba_fft: pool write while not busy");
+
+  // Entries holding a job, freed in order by the done
+  logic     [N_TAG-1:0] live_r;
+  fft_tag_t             done_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r     <= '0;
+      done_tag_r <= '0;
+    end else begin
+      if (o_job_done_valid) begin
+        live_r[done_tag_r] <= 1'b0;
+        done_tag_r         <= done_tag_r + 1'b1;
+      end
+      if (start) begin
+        live_r[next_tag_r] <= 1'b1;
+      end
+    end
+  end
+
+  a_done_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_job_done_valid |-> live_r[done_tag_r] && (o_job_done == id_tab_r[done_tag_r]))
+  else $error("tba_fft: job done %0d out of order", o_job_done);
+
+  a_sat_job_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.sat_fft == (|o_sat_job_valid))
+  else $error("tba_fft: saturation event and job lanes disagree");
+
+  a_sat_job_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sat_job_valid & ~live_r) == '0)
+  else $error("tba_fft: saturation named for entries %b with no job", o_sat_job_valid & ~live_r);
+
+  // The id of a lane changes in the cycle after a start on its entry, which no event may use
+  logic [N_TAG-1:0] started_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= '0;
+    end else begin
+      started_r <= '0;
+      if (start) begin
+        started_r[next_tag_r] <= 1'b1;
+      end
+    end
+  end
+
+  a_sat_job_entry_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sat_job_valid & started_r) == '0)
+  else $error("tba_fft: saturation named for entries %b as they were rewritten", started_r);
 `endif
 
 endmodule

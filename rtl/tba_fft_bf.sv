@@ -15,7 +15,8 @@ module tba_fft_bf
     output logic     o_sop_early,
     output fft_tag_t o_tag,
     output cplx18_t  o_data,
-    output logic     o_sat
+    output logic     o_sat,
+    output fft_tag_t o_sat_tag     // job of the saturated sample
 );
 
   localparam int unsigned DELAY_LOG2 = $clog2(DELAY);
@@ -70,6 +71,7 @@ module tba_fft_bf
   logic                     shift_r;
   logic                     shift_now;
   fft_tag_t                 tag_r;
+  fft_tag_t                 tag_now;
   logic                     sop_r;
   logic                     sop_early_r;
   logic                     bf;
@@ -78,6 +80,7 @@ module tba_fft_bf
   assign phase     = i_sop ? '0 : phase_r;
   assign in_job    = i_sop || run_r;
   assign shift_now = i_sop ? i_shift : shift_r;
+  assign tag_now   = i_sop ? i_tag : tag_r;
   assign bf        = phase[DELAY_LOG2];
   assign rot       = ROTATE && phase[ROT_BIT];
 
@@ -126,12 +129,13 @@ module tba_fft_bf
   end
 
   // ADD STAGE
-  cplx19_t add_top_r;
-  logic    add_halve_r;
-  logic    add_check_r;
-  cplx18_t round_top_r;
-  logic    sat_bot;
-  logic    sat_r;
+  cplx19_t  add_top_r;
+  logic     add_halve_r;
+  logic     add_check_r;
+  fft_tag_t add_tag_r;
+  cplx18_t  round_top_r;
+  logic     sat_bot;
+  logic     sat_r;
 
   if (FEEDBACK) begin : g_feedback
 
@@ -163,6 +167,7 @@ module tba_fft_bf
       add_top_r   <= bf ? sum_now : widen(a_in);
       add_bot_r   <= bf ? diff_now : widen(i_data);
       add_halve_r <= bf && shift_now;
+      add_tag_r   <= tag_now;
     end
 
     always_ff @(posedge i_clk) begin
@@ -184,8 +189,9 @@ module tba_fft_bf
 
     // Short stages keep the input and the differences in flops instead of a loop
     typedef struct packed {
-      logic    halve;
-      cplx19_t value;
+      fft_tag_t tag;
+      logic     halve;
+      cplx19_t  value;
     } diff_entry_t;
 
     cplx18_t     [DELAY-1:0] in_r;
@@ -194,6 +200,7 @@ module tba_fft_bf
     diff_entry_t             diff_new;
 
     assign a_in = in_r[DELAY-1];
+    assign diff_new.tag = tag_now;
     assign diff_new.halve = shift_now;
     assign diff_new.value = diff_now;
 
@@ -220,6 +227,7 @@ module tba_fft_bf
     always_ff @(posedge i_clk) begin
       add_top_r   <= bf ? sum_now : diff_r[DELAY-1].value;
       add_halve_r <= bf ? shift_now : diff_r[DELAY-1].halve;
+      add_tag_r   <= bf ? tag_now : diff_r[DELAY-1].tag;
     end
 
     always_ff @(posedge i_clk) begin
@@ -235,13 +243,15 @@ module tba_fft_bf
   end
 
   // ROUND STAGE
-  logic sat_top;
+  logic     sat_top;
+  fft_tag_t sat_tag_r;
 
   assign sat_top = !add_halve_r && (overflows(add_top_r.i) || overflows(add_top_r.q));
 
   always_ff @(posedge i_clk) begin
     round_top_r.i <= narrow(add_top_r.i, add_halve_r);
     round_top_r.q <= narrow(add_top_r.q, add_halve_r);
+    sat_tag_r     <= add_tag_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -257,6 +267,7 @@ module tba_fft_bf
   assign o_tag       = tag_r;
   assign o_data      = round_top_r;
   assign o_sat       = sat_r;
+  assign o_sat_tag   = sat_tag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -12,7 +12,8 @@ module tba_fft_twiddle
     output logic     o_sop,
     output fft_tag_t o_tag,
     output cplx18_t  o_data,
-    output logic     o_sat
+    output logic     o_sat,
+    output fft_tag_t o_sat_tag     // job of the saturated sample
 );
 
   localparam int unsigned SPAN_LOG2 = FFT_STAGES - 2 * PAIR;  // block of the pair
@@ -123,8 +124,11 @@ module tba_fft_twiddle
     endcase
   end
 
-  // DATA VALID
-  logic [TW_LEAD+TW_LAT-2:0] check_r;
+  // DATA VALID AND JOB
+  // The tag register moves on at the next job's early start, while this job's last samples are
+  // still in the multiplier, so the job of each sample travels with it.
+  logic     [TW_LEAD+TW_LAT-2:0] check_r;
+  fft_tag_t [TW_LEAD+TW_LAT-2:0] check_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -132,6 +136,10 @@ module tba_fft_twiddle
     end else begin
       check_r <= {check_r[TW_LEAD+TW_LAT-3:0], in_job};
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_tag_r <= {check_tag_r[TW_LEAD+TW_LAT-3:0], i_sop_early ? i_tag : tag_r};
   end
 
   // MULTIPLY, TWO STAGES
@@ -212,13 +220,15 @@ module tba_fft_twiddle
   logic signed [RND_W-1:0] rnd_im;
   cplx18_t                 out_r;
   logic                    sat_r;
+  fft_tag_t                sat_tag_r;
 
   assign rnd_re = round_even(acc_re_r);
   assign rnd_im = round_even(acc_im_r);
 
   always_ff @(posedge i_clk) begin
-    out_r.i <= clip(rnd_re);
-    out_r.q <= clip(rnd_im);
+    out_r.i   <= clip(rnd_re);
+    out_r.q   <= clip(rnd_im);
+    sat_tag_r <= check_tag_r[TW_LEAD+TW_LAT-2];
   end
 
   always_ff @(posedge i_clk) begin
@@ -229,10 +239,11 @@ module tba_fft_twiddle
     end
   end
 
-  assign o_sop  = sop_r;
-  assign o_tag  = tag_r;
-  assign o_data = out_r;
-  assign o_sat  = sat_r;
+  assign o_sop     = sop_r;
+  assign o_tag     = tag_r;
+  assign o_data    = out_r;
+  assign o_sat     = sat_r;
+  assign o_sat_tag = sat_tag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

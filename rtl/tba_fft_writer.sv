@@ -6,6 +6,7 @@ module tba_fft_writer
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_sop,
+    input  fft_tag_t                i_tag,
     input  page_list_t              i_pages,
     input  job_id_t                 i_id,
     input  cplx18_t                 i_data,
@@ -15,7 +16,8 @@ module tba_fft_writer
     output cplx16_t                 o_pool_wdata,
     output logic                    o_done_valid,
     output job_id_t                 o_done,
-    output logic                    o_sat
+    output logic                    o_sat,
+    output fft_tag_t                o_sat_tag      // job of the saturated sample
 );
 
   localparam int unsigned OUT_W = 16;
@@ -33,10 +35,13 @@ module tba_fft_writer
   page_list_t                 pages_r;
   page_list_t                 pages;
   job_id_t                    id_r;
+  fft_tag_t                   tag_r;
+  fft_tag_t                   tag;
 
   assign pos    = i_sop ? '0 : pos_r;
   assign in_job = i_sop || run_r;
   assign pages  = i_sop ? i_pages : pages_r;
+  assign tag    = i_sop ? i_tag : tag_r;
   assign index  = {<<{pos}};
 
   always_ff @(posedge i_clk) begin
@@ -53,6 +58,7 @@ module tba_fft_writer
     if (i_sop) begin
       pages_r <= i_pages;
       id_r    <= i_id;
+      tag_r   <= i_tag;
     end
   end
 
@@ -67,6 +73,7 @@ module tba_fft_writer
 
   logic signed [ RND_W-1:0] rnd_i_r;
   logic signed [ RND_W-1:0] rnd_q_r;
+  fft_tag_t                 rnd_tag_r;
   logic        [PAGE_W-1:0] page_r;
   logic        [       7:0] addr_r;
   logic                     we_r;
@@ -74,10 +81,11 @@ module tba_fft_writer
   job_id_t                  last_id_r;
 
   always_ff @(posedge i_clk) begin
-    rnd_i_r <= round_even(i_data.i);
-    rnd_q_r <= round_even(i_data.q);
-    page_r  <= pages[index[FFT_POS_W-1:8]];
-    addr_r  <= index[7:0];
+    rnd_i_r   <= round_even(i_data.i);
+    rnd_q_r   <= round_even(i_data.q);
+    rnd_tag_r <= tag;
+    page_r    <= pages[index[FFT_POS_W-1:8]];
+    addr_r    <= index[7:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -108,20 +116,22 @@ module tba_fft_writer
     return value[RND_W-1] ? SAT_MIN : SAT_MAX;
   endfunction
 
-  logic                 pool_we_r;
-  logic    [PAGE_W-1:0] pool_page_r;
-  logic    [       7:0] pool_addr_r;
-  cplx16_t              pool_wdata_r;
-  logic                 done_valid_r;
-  job_id_t              done_r;
-  logic                 sat_r;
-  logic                 last_written_r;
+  logic                  pool_we_r;
+  logic     [PAGE_W-1:0] pool_page_r;
+  logic     [       7:0] pool_addr_r;
+  cplx16_t               pool_wdata_r;
+  logic                  done_valid_r;
+  job_id_t               done_r;
+  logic                  sat_r;
+  fft_tag_t              sat_tag_r;
+  logic                  last_written_r;
 
   always_ff @(posedge i_clk) begin
     pool_page_r    <= page_r;
     pool_addr_r    <= addr_r;
     pool_wdata_r.i <= clip(rnd_i_r);
     pool_wdata_r.q <= clip(rnd_q_r);
+    sat_tag_r      <= rnd_tag_r;
     if (last_r) begin
       done_r <= last_id_r;
     end
@@ -148,6 +158,7 @@ module tba_fft_writer
   assign o_done_valid = done_valid_r;
   assign o_done       = done_r;
   assign o_sat        = sat_r;
+  assign o_sat_tag    = sat_tag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

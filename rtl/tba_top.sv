@@ -349,6 +349,13 @@ module tba_top
   );
 
   // IFFT
+  // The downlink counts FFT saturation per cycle and keeps no per-symbol status, so the job lanes
+  // of the saturation event are left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [tba_fft_pkg::N_TAG-1:0] fft_sat_job_valid;
+  job_id_t [tba_fft_pkg::N_TAG-1:0] fft_sat_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tba_fft u_fft (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -363,7 +370,9 @@ module tba_top
       .o_job_done_valid (job_done_valid),
       .o_job_done       (job_done),
       .o_busy           (fft_busy),
-      .o_evt            (evt[EVT_SRC_FFT])
+      .o_evt            (evt[EVT_SRC_FFT]),
+      .o_sat_job_valid  (fft_sat_job_valid),
+      .o_sat_job        (fft_sat_job)
   );
 
   // PAGE POOL

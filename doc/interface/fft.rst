@@ -26,6 +26,8 @@ Port                     Dir   Width   Meaning
 ``o_job_done``           out   5       ``job_id_t`` of the finished job
 ``o_busy``               out   1       at least one job is inside the unit
 ``o_evt``                out   13      ``evt_t``, only ``sat_fft`` is ever set
+``o_sat_job_valid``      out   4       lane e names a job that saturated, one lane per job table entry
+``o_sat_job``            out   4 x 5   ``job_id_t`` of lane e, the ``id`` of the job in that entry
 =======================  ====  ======  ===========================================================
 
 Of ``i_bin_job`` only ``id``, ``fft_shift`` and ``pages`` are used.
@@ -83,6 +85,18 @@ a twiddle multiplier, and to the 16-bit range at the output. ``o_evt.sat_fft``
 is high in each cycle, one cycle after the register that clipped, in which at
 least one value of a job saturated anywhere in the unit, so the event counter
 counts cycles, not values. Idle cycles between jobs never raise it.
+
+The same cycle also names the jobs whose values saturated. The unit holds up
+to four jobs in a job table, and ``o_sat_job_valid`` has one lane per entry.
+Lane e is high when a value of the job in entry e saturated in any stage,
+twiddle multiplier or the output, and ``o_sat_job[e]`` then carries that
+job's ``id``, the id that ``o_job_done`` gives at its end. Several lanes can
+be high in one cycle, because with back-to-back jobs the early stages work on
+one job while the late stages and the output still work on the one before.
+``o_evt.sat_fft`` is high exactly when at least one lane is high. A lane
+names only the job whose sample saturated, never a neighbour, and the last
+cycle in which it can name a job is that job's ``o_job_done_valid`` cycle.
+Outside a lane's high cycles ``o_sat_job`` carries no meaning.
 
 Shift schedule
 ~~~~~~~~~~~~~~

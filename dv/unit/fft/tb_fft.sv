@@ -32,6 +32,7 @@ module tb_fft;
     longint      first_wr_cycle;
     longint      last_wr_cycle;
     int          sat_cycles;
+    int          sat_named;  // saturation lanes that name this job
     int          out_re[N];
     int          out_im[N];
   endclass
@@ -51,6 +52,8 @@ module tb_fft;
   job_id_t                done;
   logic                   busy;
   evt_t                   evt;
+  logic      [ N_TAG-1:0] sat_job_valid;
+  job_id_t   [ N_TAG-1:0] sat_job;
 
   tba_fft u_dut (
       .i_clk           (clk),
@@ -66,7 +69,9 @@ module tb_fft;
       .o_job_done_valid(done_valid),
       .o_job_done      (done),
       .o_busy          (busy),
-      .o_evt           (evt)
+      .o_evt           (evt),
+      .o_sat_job_valid (sat_job_valid),
+      .o_sat_job       (sat_job)
   );
 
   initial clk = 1'b0;
@@ -138,6 +143,7 @@ module tb_fft;
     job.id = job_id_t'(next_id);
     for (int p = 0; p < PAGES_PER_SYM; p++) job.pages[p] = PAGE_W'($urandom_range(N_PAGE - 1));
     job.expect_sat = 1'b0;
+    job.sat_named = 0;
     job.check_rails = 1'b0;
     job.exact_dc = 1'b0;
     job.reset_at = -1;
@@ -260,6 +266,8 @@ module tb_fft;
   int out_count = 0;
   int sat_total = 0;
   longint sat_at[$];
+  longint named_at[$];
+  job_id_t named_id[$];
   bit expect_done = 1'b0;
   job_id_t expect_done_id;
 
@@ -271,7 +279,7 @@ module tb_fft;
       monitor_cycle();
     end else begin
       reset_cycles++;
-      if (reset_cycles > 1 && (pool_we || done_valid || busy || evt != '0))
+      if (reset_cycles > 1 && (pool_we || done_valid || busy || evt != '0 || sat_job_valid != '0))
         fail("output active during reset");
       // Jobs in flight are lost
       while (out_job < jobs.size() &&
@@ -286,8 +294,18 @@ module tb_fft;
 
   task automatic monitor_cycle();
     begin
-      if ($isunknown({pool_we, done_valid, busy, evt}))
+      if ($isunknown({pool_we, done_valid, busy, evt, sat_job_valid}))
         fail($sformatf("unknown control output in cycle %0d", cycle));
+      // Every saturation cycle names at least one job, and a named job only with the event
+      if (evt.sat_fft != (sat_job_valid != '0))
+        fail($sformatf("sat_fft %0d with job lanes %b in cycle %0d", evt.sat_fft, sat_job_valid, cycle));
+      for (int t = 0; t < N_TAG; t++) begin
+        if (sat_job_valid[t]) begin
+          if ($isunknown(sat_job[t])) fail($sformatf("unknown job on saturation lane %0d in cycle %0d", t, cycle));
+          named_at.push_back(cycle);
+          named_id.push_back(sat_job[t]);
+        end
+      end
       if (pool_we && $isunknown({pool_page, pool_addr, pool_wdata}))
         fail($sformatf("unknown write in cycle %0d", cycle));
       if (evt.sat_fft) begin
@@ -477,6 +495,34 @@ module tb_fft;
     end
   endtask
 
+  // Each job named by a saturation lane was inside the unit at that cycle and is one the stimulus
+  // saturates, and every saturating job is named at least once
+  task automatic check_sat_jobs();
+    foreach (named_at[e]) begin
+      int owner = -1;
+      foreach (jobs[j])
+        if (!jobs[j].dropped && jobs[j].id == named_id[e] && jobs[j].sop_cycle != 0 &&
+            named_at[e] > jobs[j].sop_cycle && named_at[e] <= jobs[j].last_wr_cycle + 2)
+          owner = j;
+      if (owner < 0) begin
+        fail($sformatf("saturation in cycle %0d names job %0d, which is not inside", named_at[e],
+                       named_id[e]));
+      end else begin
+        jobs[owner].sat_named++;
+        if (!jobs[owner].expect_sat)
+          fail($sformatf("saturation in cycle %0d names %0s, which does not saturate", named_at[e],
+                         jobs[owner].name));
+      end
+    end
+    foreach (jobs[j]) begin
+      if (jobs[j].dropped) continue;
+      if (jobs[j].expect_sat) begin
+        $display("CASE %0s named by %0d saturation lanes", pad(jobs[j].name), jobs[j].sat_named);
+        if (jobs[j].sat_named == 0) fail($sformatf("%0s never named by a saturation lane", jobs[j].name));
+      end
+    end
+  endtask
+
   // TESTS
   task automatic build_impulses(input int stride);
     for (int k = 0; k < N; k += stride) begin
@@ -576,6 +622,49 @@ module tb_fft;
     jobs.push_back(grid_job(15, 6, 3000));
   endtask
 
+  // Saturating jobs back to back with grids on the interface schedule, which never saturate. The
+  // output rails of bins 0 and 1 cover the first and the last write, stage 0 saturates in the
+  // second half of the input, and full-scale noise saturates in most stages and every twiddle
+  // multiplier up to the job's last samples.
+  task automatic build_sat_b2b();
+    fft_job job;
+    jobs.push_back(grid_job(100, 6, 0));
+    job = tone_job("sat bins 0 and 1", 0, 30000, 0, 11'h000, 0);
+    job.re[1] = 30000;
+    job.expect_sat = 1'b1;
+    job.check_rails = 1'b1;
+    jobs.push_back(job);
+    jobs.push_back(grid_job(100, 4, 0));
+    job = tone_job("sat difference only", 0, 20000, -20000, 11'h002, 0);
+    job.re[N/2] = -20000;
+    job.im[N/2] = 20000;
+    job.expect_sat = 1'b1;
+    jobs.push_back(job);
+    jobs.push_back(grid_job(75, 2, 0));
+    job = tone_job("sat twiddle only", 128, 31000, 31000, 11'h400, 0);
+    job.expect_sat = 1'b1;
+    jobs.push_back(job);
+    jobs.push_back(grid_job(6, 6, 0));
+    job = random_job("sat full-scale noise", 32767, 11'h003, 0);
+    job.expect_sat = 1'b1;
+    jobs.push_back(job);
+    jobs.push_back(grid_job(100, 2, 0));
+    job = tone_job("sat bins 0 and 1 negative", 0, -20000, -25000, 11'h000, 0);
+    job.re[1] = -20000;
+    job.im[1] = -25000;
+    job.expect_sat = 1'b1;
+    job.check_rails = 1'b1;
+    jobs.push_back(job);
+    job = random_job("sat full-scale noise", 32767, 11'h000, 0);
+    job.expect_sat = 1'b1;
+    jobs.push_back(job);
+    jobs.push_back(grid_job(50, 6, 0));
+    job = random_job("sat full-scale noise", 32767, 11'h001, 0);
+    job.expect_sat = 1'b1;
+    jobs.push_back(job);
+    jobs.push_back(grid_job(100, 6, 0));
+  endtask
+
   task automatic build_rounding();
     for (int j = 0; j < 48; j++) begin
       fft_job job = tone_job($sformatf("exact bins 0 and 1024 #%0d", j), 0, 0, 0,
@@ -627,6 +716,7 @@ module tb_fft;
       "tones": build_tones();
       "b2b": build_b2b();
       "sat": build_sat();
+      "sat_b2b": build_sat_b2b();
       "reset": build_reset();
       "rounding": build_rounding();
       default: $fatal(1, "unknown test %0s", test_name);
@@ -654,6 +744,7 @@ module tb_fft;
     join_any
     disable fork;
     check_sat();
+    check_sat_jobs();
     if (busy) fail("busy after the last job");
     $display("%0s: %0d jobs, %0d cycles, lowest SER %.2f dB, sat cycles %0d", test_name,
              jobs.size(), cycle, ser_min_seen, sat_total);
