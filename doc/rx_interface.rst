@@ -198,7 +198,8 @@ Word   Bits        Meaning
 5-15               zero
 =====  ==========  ===============================================================
 
-Saturated means the FFT or the packer saturated on that antenna's symbol. A
+Saturated means that a value of that antenna's own symbol saturated in the
+FFT or in the packer. A saturation in one symbol never marks another. A
 lost antenna's block is not written. The sequence number counts the slots
 produced by the ring since reset, from 0, and is also readable as RXR_SEQ.
 

@@ -191,6 +191,14 @@ module tba_rxfft
   evt_t                   fft_evt;  // only sat_fft is ever set
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // One saturation lane per job table entry of the IFFT
+  localparam int unsigned FFT_LANES = tba_fft_pkg::N_TAG;
+
+  logic    [FFT_LANES-1:0] fft_sat_job_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_id_t [FFT_LANES-1:0] fft_sat_job;  // the seq field is the queue entry
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign fft_sop = rot_valid && rot_tag.sop;
 
   always_comb begin
@@ -215,8 +223,22 @@ module tba_rxfft
       .o_job_done_valid(fft_done_valid),
       .o_job_done      (fft_done),
       .o_busy          (fft_busy),
-      .o_evt           (fft_evt)
+      .o_evt           (fft_evt),
+      .o_sat_job_valid (fft_sat_job_valid),
+      .o_sat_job       (fft_sat_job)
   );
+
+  // Queue entries named by the IFFT's saturation lanes
+  logic [QUEUE_DEPTH-1:0] fft_sat_entry;
+
+  always_comb begin
+    fft_sat_entry = '0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int t = 0; t < FFT_LANES; t++) begin
+        fft_sat_entry[e] |= fft_sat_job_valid[t] && (fft_sat_job[t].seq == QUEUE_W'(e));
+      end
+    end
+  end
 
   // WRITE TRANSLATION
   // A PRACH job keeps only the even bins 2m, the first half of the IFFT's bit-reversed writes,
@@ -277,8 +299,6 @@ module tba_rxfft
   assign o_wr_data = wr_data_r;
 
   // RETIRE QUEUE
-  // The IFFT's saturation event carries no job, so it marks every job between its first IFFT
-  // input and its IFFT done. With back-to-back jobs a neighbour can be marked too.
   logic    out_valid_r;
   rx_job_t out_job_r;
   logic    pop;
@@ -310,7 +330,7 @@ module tba_rxfft
             q_done_r[e] <= 1'b1;
             q_fft_r[e]  <= 1'b0;
           end
-          if ((fft_evt.sat_fft && q_fft_r[e]) || (rot_sat && rot_tag.entry == QUEUE_W'(e)) ||
+          if (fft_sat_entry[e] || (rot_sat && rot_tag.entry == QUEUE_W'(e)) ||
               (conj_sat_r && conj_entry_r == QUEUE_W'(e))) begin
             q_sat_r[e] <= 1'b1;
           end
@@ -452,6 +472,10 @@ module tba_rxfft
     fft_done_valid |-> q_fft_r[fft_done.seq] && !q_done_r[fft_done.seq])
   else
     $error("tba_rxfft: IFFT done for queue entry %0d, which has no job in the IFFT", fft_done.seq);
+
+  a_fft_sat_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fft_sat_entry & ~q_fft_r) == '0)
+  else $error("tba_rxfft: IFFT saturation for entries %b outside it", fft_sat_entry & ~q_fft_r);
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

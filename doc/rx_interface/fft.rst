@@ -150,11 +150,11 @@ written bin saturated in the conjugation. For a PRACH job a saturation inside
 the IFFT counts whether it hits an even or an odd bin, and the conjugation
 counts only on written bins.
 
-The ``sat`` bit of a job is set by its own rotation and conjugation
-saturations and by every IFFT event from the cycle its sample 0 enters the
-IFFT to the cycle of its IFFT done. The IFFT's event carries no job, so when
-jobs follow each other within 4,140 cycles a saturation inside the IFFT can
-also mark the job before or after the one that saturated.
+The ``sat`` bit of a job is set only by saturations of the job's own values:
+its rotated samples, its values inside the IFFT and its written bins. The
+IFFT names the job of each saturated value by its IFFT job id, whose ``seq``
+field is the job's place in the retire queue, so back-to-back jobs never mark
+each other.
 
 Shift schedules
 ~~~~~~~~~~~~~~~

@@ -35,7 +35,8 @@ module tb_rxfft;
     int      im[N];
     rx_job_t job;
     bit      expect_sat;  // the rotation, the IFFT or the conjugation saturates
-    bit      fft_sat;  // inside the IFFT, which may mark a neighbour too
+    bit      fft_sat;  // inside the IFFT
+    bit      b2b;  // reads start in the cycle after the previous job's last read
     bit      exact;  // impulse at sample exact_at (0 or 1024), every bin known exactly
     int      exact_at;
     real     min_snr;
@@ -497,6 +498,7 @@ module tb_rxfft;
   int ready_pct;
   int stall_every;
   bit need_b2b;
+  bit need_all_b2b;
   bit need_full;
 
   task automatic consumer();
@@ -599,7 +601,10 @@ module tb_rxfft;
       accepted_q.push_back(c);
       accepts++;
       if (c.kind != K_LOST) begin
-        if (last_fft != null && cycle == last_fft.accept_cycle + N) b2b_starts++;
+        if (last_fft != null && cycle == last_fft.accept_cycle + N) begin
+          b2b_starts++;
+          c.b2b = 1'b1;
+        end
         read_q.push_back(c);
         last_fft = c;
       end
@@ -823,10 +828,9 @@ module tb_rxfft;
         if (!c.sat_out) fail($sformatf("%0s: saturation not marked", c.name));
         if (c.expect_sat && events == 0) fail($sformatf("%0s: no sat_fft event", c.name));
         if (c.expect_sat) $display("CASE %0s marked %0d, %0d event cycles", pad(c.name), c.sat_out, events);
-      end else if (!neighbour && c.sat_out) begin
-        fail($sformatf("%0s: marked saturated", c.name));
-      end else if (neighbour) begin
-        $display("CASE %0s neighbour of an IFFT saturation, marked %0d", pad(c.name), c.sat_out);
+      end else begin
+        if (c.sat_out) fail($sformatf("%0s: marked saturated", c.name));
+        if (neighbour) $display("CASE %0s neighbour of an IFFT saturation, marked %0d", pad(c.name), c.sat_out);
       end
     end
   endtask
@@ -959,6 +963,57 @@ module tb_rxfft;
     add(prach_case(1, 1'b1, -13.0, 11'h6C8), 5000);
   endtask
 
+  // IFFT saturations in a back-to-back run. Each saturating job sits between neighbours at -13 dBFS
+  // on the standard schedule, whose stage peaks stay below 0.65 of full scale. Samples 0 and 1024
+  // of the pair job rotate to the same real value A, so stage 0 forms 2A and stage 1 halves it. At
+  // A = 30000 stage 0 exceeds its limit 1.8 times over and nothing else saturates, so the job is
+  // marked by the IFFT alone. At A = 8000 stage 0 peaks at 0.49 of its limit.
+  function automatic rx_case stage0_pair(input int amp);
+    rx_case c = new_case($sformatf("stage 0 pair %0d", amp), K_SYMBOL, 11'h002);
+    c.re[0] = amp;
+    c.im[N/2] = amp;
+    return c;
+  endfunction
+
+  task automatic build_sat_b2b();
+    rx_case c;
+    add(symbol_case(100, 6, -13.0, 11'h352));
+    c = stage0_pair(30000);
+    c.expect_sat = 1'b1;
+    c.fft_sat = 1'b1;
+    add(c);
+    add(symbol_case(100, 4, -13.0, 11'h352));
+    add(stage0_pair(8000));
+    c = stage0_pair(30000);
+    c.expect_sat = 1'b1;
+    c.fft_sat = 1'b1;
+    add(c);
+    add(stage0_pair(8000));
+    // Unscaled DC saturates from stage 3 to the output, up to the job's last write
+    c = new_case("sat inside DC", K_SYMBOL, 11'h000);
+    for (int n = 0; n < N; n++) c.re[n] = 4000;
+    c.expect_sat = 1'b1;
+    c.fft_sat = 1'b1;
+    add(c);
+    add(symbol_case(100, 0, -13.0, 11'h352));
+    add(prach_case(1, 1'b1, -13.0, 11'h6C8));
+    c = noise_case(K_PRACH, 30000, 11'h000);
+    c.name = "sat PRACH inside";
+    c.expect_sat = 1'b1;
+    c.fft_sat = 1'b1;
+    add(c);
+    add(symbol_case(100, 2, -13.0, 11'h352));
+    c = stage0_pair(30000);
+    c.expect_sat = 1'b1;
+    c.fft_sat = 1'b1;
+    add(c);
+    c = stage0_pair(30000);
+    c.expect_sat = 1'b1;
+    c.fft_sat = 1'b1;
+    add(c);
+    add(symbol_case(50, 6, -13.0, 11'h352));
+  endtask
+
   // Resets while reading, while writing, while done waits, and with a job in the first cycle after
   task automatic run_resets();
     int at[4] = '{1000, 3500, 9000, 2};
@@ -988,6 +1043,7 @@ module tb_rxfft;
     longint limit;
     bit resets;
     errors = 0;
+    need_all_b2b = 1'b0;
     need_b2b = 1'b1;
     need_full = 1'b0;
     cycle = 0;
@@ -1029,6 +1085,10 @@ module tb_rxfft;
       end
       "exact": build_exact();
       "sat": build_sat();
+      "sat_b2b": begin
+        build_sat_b2b();
+        need_all_b2b = 1'b1;
+      end
       "reset": begin
         build_reset();
         resets = 1'b1;
@@ -1071,6 +1131,9 @@ module tb_rxfft;
              $sformatf("sat cycles %0d", sat_at.size()));
     $display("%0d back-to-back starts, %0d cycles with a full queue", b2b_starts, full_cycles);
     if (need_b2b && b2b_starts == 0) fail("no job started right after the previous one's last slot");
+    if (need_all_b2b)
+      foreach (cases[i])
+        if (i > 0 && !cases[i].b2b) fail($sformatf("%0s did not follow the job before it directly", cases[i].name));
     if (need_full && full_cycles == 0) fail("the retire queue never filled");
     if (resets && dropped_count() == 0) fail("no job was cut by a reset");
     if (resets && first_cycle_accepts < 2) fail("no job taken in the first cycle after a reset");
