@@ -71,7 +71,6 @@ module tba_fft_bf
   logic                     shift_r;
   logic                     shift_now;
   fft_tag_t                 tag_r;
-  fft_tag_t                 tag_now;
   logic                     sop_r;
   logic                     sop_early_r;
   logic                     bf;
@@ -80,7 +79,6 @@ module tba_fft_bf
   assign phase     = i_sop ? '0 : phase_r;
   assign in_job    = i_sop || run_r;
   assign shift_now = i_sop ? i_shift : shift_r;
-  assign tag_now   = i_sop ? i_tag : tag_r;
   assign bf        = phase[DELAY_LOG2];
   assign rot       = ROTATE && phase[ROT_BIT];
 
@@ -132,7 +130,7 @@ module tba_fft_bf
   cplx19_t  add_top_r;
   logic     add_halve_r;
   logic     add_check_r;
-  fft_tag_t add_tag_r;
+  fft_tag_t add_tag;  // job of the checked sample
   cplx18_t  round_top_r;
   logic     sat_bot;
   logic     sat_r;
@@ -167,7 +165,6 @@ module tba_fft_bf
       add_top_r   <= bf ? sum_now : widen(a_in);
       add_bot_r   <= bf ? diff_now : widen(i_data);
       add_halve_r <= bf && shift_now;
-      add_tag_r   <= tag_now;
     end
 
     always_ff @(posedge i_clk) begin
@@ -177,6 +174,9 @@ module tba_fft_bf
         add_check_r <= bf && in_job;
       end
     end
+
+    // The tag register loads with sample 0, so it always names the job in the add stage
+    assign add_tag = tag_r;
 
     always_ff @(posedge i_clk) begin
       round_bot_r.i <= narrow(add_bot_r.i, add_halve_r);
@@ -194,12 +194,16 @@ module tba_fft_bf
       cplx19_t  value;
     } diff_entry_t;
 
+    fft_tag_t                tag_now;
+    fft_tag_t                add_tag_r;
     cplx18_t     [DELAY-1:0] in_r;
     diff_entry_t [DELAY-1:0] diff_r;
     logic        [DELAY-1:0] check_r;
     diff_entry_t             diff_new;
 
+    assign tag_now = i_sop ? i_tag : tag_r;
     assign a_in = in_r[DELAY-1];
+    assign add_tag = add_tag_r;
     assign diff_new.tag = tag_now;
     assign diff_new.halve = shift_now;
     assign diff_new.value = diff_now;
@@ -251,7 +255,7 @@ module tba_fft_bf
   always_ff @(posedge i_clk) begin
     round_top_r.i <= narrow(add_top_r.i, add_halve_r);
     round_top_r.q <= narrow(add_top_r.q, add_halve_r);
-    sat_tag_r     <= add_tag_r;
+    sat_tag_r     <= add_tag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -285,6 +289,10 @@ module tba_fft_bf
   a_sop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sop_r |-> !armed_r)
   else $error("tba_fft_bf: output start without a pending job");
+
+  a_sat_tag_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(sat_tag_r))
+  else $error("tba_fft_bf: saturation without a job tag");
 `endif
 
 endmodule

@@ -259,6 +259,10 @@ module tba_fft_twiddle
   a_exp_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[0] |-> (exp_r < EXP_LIMIT))
   else $error("tba_fft_twiddle: exponent %0d out of range", exp_r);
+
+  a_sat_tag_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(sat_tag_r))
+  else $error("tba_fft_twiddle: saturation without a job tag");
 `endif
 
 endmodule

@@ -35,13 +35,11 @@ module tba_fft_writer
   page_list_t                 pages_r;
   page_list_t                 pages;
   job_id_t                    id_r;
-  fft_tag_t                   tag_r;
-  fft_tag_t                   tag;
+  fft_tag_t                   tag_r;  // job of the sample in the rounding stage
 
   assign pos    = i_sop ? '0 : pos_r;
   assign in_job = i_sop || run_r;
   assign pages  = i_sop ? i_pages : pages_r;
-  assign tag    = i_sop ? i_tag : tag_r;
   assign index  = {<<{pos}};
 
   always_ff @(posedge i_clk) begin
@@ -73,7 +71,6 @@ module tba_fft_writer
 
   logic signed [ RND_W-1:0] rnd_i_r;
   logic signed [ RND_W-1:0] rnd_q_r;
-  fft_tag_t                 rnd_tag_r;
   logic        [PAGE_W-1:0] page_r;
   logic        [       7:0] addr_r;
   logic                     we_r;
@@ -81,11 +78,10 @@ module tba_fft_writer
   job_id_t                  last_id_r;
 
   always_ff @(posedge i_clk) begin
-    rnd_i_r   <= round_even(i_data.i);
-    rnd_q_r   <= round_even(i_data.q);
-    rnd_tag_r <= tag;
-    page_r    <= pages[index[FFT_POS_W-1:8]];
-    addr_r    <= index[7:0];
+    rnd_i_r <= round_even(i_data.i);
+    rnd_q_r <= round_even(i_data.q);
+    page_r  <= pages[index[FFT_POS_W-1:8]];
+    addr_r  <= index[7:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -131,7 +127,7 @@ module tba_fft_writer
     pool_addr_r    <= addr_r;
     pool_wdata_r.i <= clip(rnd_i_r);
     pool_wdata_r.q <= clip(rnd_q_r);
-    sat_tag_r      <= rnd_tag_r;
+    sat_tag_r      <= tag_r;
     if (last_r) begin
       done_r <= last_id_r;
     end
@@ -169,6 +165,10 @@ module tba_fft_writer
   a_done_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid_r |-> $past(pool_we_r))
   else $error("tba_fft_writer: done without the last write before it");
+
+  a_sat_tag_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(sat_tag_r))
+  else $error("tba_fft_writer: saturation without a job tag");
 `endif
 
 endmodule
