@@ -622,10 +622,9 @@ module tb_fft;
     jobs.push_back(grid_job(15, 6, 3000));
   endtask
 
-  // Saturating jobs back to back with grids on the interface schedule, which never saturate. The
-  // output rails of bins 0 and 1 cover the first and the last write, stage 0 saturates in the
-  // second half of the input, and full-scale noise saturates in most stages and every twiddle
-  // multiplier up to the job's last samples.
+  // Saturating jobs back to back with grids on the interface schedule, which never saturate. Bins 0
+  // and 1 reach the output rails on the first and the last write, stage 0 saturates in the second
+  // half of the input, and full-scale noise saturates on most cycles of its job.
   task automatic build_sat_b2b();
     fft_job job;
     jobs.push_back(grid_job(100, 6, 0));
