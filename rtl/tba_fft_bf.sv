@@ -15,7 +15,8 @@ module tba_fft_bf
     output logic     o_sop_early,
     output fft_tag_t o_tag,
     output cplx18_t  o_data,
-    output logic     o_sat
+    output logic     o_sat,
+    output fft_tag_t o_sat_tag     // job of the saturated sample
 );
 
   localparam int unsigned DELAY_LOG2 = $clog2(DELAY);
@@ -126,12 +127,13 @@ module tba_fft_bf
   end
 
   // ADD STAGE
-  cplx19_t add_top_r;
-  logic    add_halve_r;
-  logic    add_check_r;
-  cplx18_t round_top_r;
-  logic    sat_bot;
-  logic    sat_r;
+  cplx19_t  add_top_r;
+  logic     add_halve_r;
+  logic     add_check_r;
+  fft_tag_t add_tag;  // job of the checked sample
+  cplx18_t  round_top_r;
+  logic     sat_bot;
+  logic     sat_r;
 
   if (FEEDBACK) begin : g_feedback
 
@@ -173,6 +175,9 @@ module tba_fft_bf
       end
     end
 
+    // The tag register loads with sample 0, so it always names the job in the add stage
+    assign add_tag = tag_r;
+
     always_ff @(posedge i_clk) begin
       round_bot_r.i <= narrow(add_bot_r.i, add_halve_r);
       round_bot_r.q <= narrow(add_bot_r.q, add_halve_r);
@@ -184,16 +189,22 @@ module tba_fft_bf
 
     // Short stages keep the input and the differences in flops instead of a loop
     typedef struct packed {
-      logic    halve;
-      cplx19_t value;
+      fft_tag_t tag;
+      logic     halve;
+      cplx19_t  value;
     } diff_entry_t;
 
+    fft_tag_t                tag_now;
+    fft_tag_t                add_tag_r;
     cplx18_t     [DELAY-1:0] in_r;
     diff_entry_t [DELAY-1:0] diff_r;
     logic        [DELAY-1:0] check_r;
     diff_entry_t             diff_new;
 
+    assign tag_now = i_sop ? i_tag : tag_r;
     assign a_in = in_r[DELAY-1];
+    assign add_tag = add_tag_r;
+    assign diff_new.tag = tag_now;
     assign diff_new.halve = shift_now;
     assign diff_new.value = diff_now;
 
@@ -220,6 +231,7 @@ module tba_fft_bf
     always_ff @(posedge i_clk) begin
       add_top_r   <= bf ? sum_now : diff_r[DELAY-1].value;
       add_halve_r <= bf ? shift_now : diff_r[DELAY-1].halve;
+      add_tag_r   <= bf ? tag_now : diff_r[DELAY-1].tag;
     end
 
     always_ff @(posedge i_clk) begin
@@ -235,13 +247,15 @@ module tba_fft_bf
   end
 
   // ROUND STAGE
-  logic sat_top;
+  logic     sat_top;
+  fft_tag_t sat_tag_r;
 
   assign sat_top = !add_halve_r && (overflows(add_top_r.i) || overflows(add_top_r.q));
 
   always_ff @(posedge i_clk) begin
     round_top_r.i <= narrow(add_top_r.i, add_halve_r);
     round_top_r.q <= narrow(add_top_r.q, add_halve_r);
+    sat_tag_r     <= add_tag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -257,6 +271,7 @@ module tba_fft_bf
   assign o_tag       = tag_r;
   assign o_data      = round_top_r;
   assign o_sat       = sat_r;
+  assign o_sat_tag   = sat_tag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -274,6 +289,10 @@ module tba_fft_bf
   a_sop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sop_r |-> !armed_r)
   else $error("tba_fft_bf: output start without a pending job");
+
+  a_sat_tag_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(sat_tag_r))
+  else $error("tba_fft_bf: saturation without a job tag");
 `endif
 
 endmodule

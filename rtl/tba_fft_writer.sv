@@ -6,6 +6,7 @@ module tba_fft_writer
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_sop,
+    input  fft_tag_t                i_tag,
     input  page_list_t              i_pages,
     input  job_id_t                 i_id,
     input  cplx18_t                 i_data,
@@ -15,7 +16,8 @@ module tba_fft_writer
     output cplx16_t                 o_pool_wdata,
     output logic                    o_done_valid,
     output job_id_t                 o_done,
-    output logic                    o_sat
+    output logic                    o_sat,
+    output fft_tag_t                o_sat_tag      // job of the saturated sample
 );
 
   localparam int unsigned OUT_W = 16;
@@ -33,6 +35,7 @@ module tba_fft_writer
   page_list_t                 pages_r;
   page_list_t                 pages;
   job_id_t                    id_r;
+  fft_tag_t                   tag_r;  // job of the sample in the rounding stage
 
   assign pos    = i_sop ? '0 : pos_r;
   assign in_job = i_sop || run_r;
@@ -53,6 +56,7 @@ module tba_fft_writer
     if (i_sop) begin
       pages_r <= i_pages;
       id_r    <= i_id;
+      tag_r   <= i_tag;
     end
   end
 
@@ -108,20 +112,22 @@ module tba_fft_writer
     return value[RND_W-1] ? SAT_MIN : SAT_MAX;
   endfunction
 
-  logic                 pool_we_r;
-  logic    [PAGE_W-1:0] pool_page_r;
-  logic    [       7:0] pool_addr_r;
-  cplx16_t              pool_wdata_r;
-  logic                 done_valid_r;
-  job_id_t              done_r;
-  logic                 sat_r;
-  logic                 last_written_r;
+  logic                  pool_we_r;
+  logic     [PAGE_W-1:0] pool_page_r;
+  logic     [       7:0] pool_addr_r;
+  cplx16_t               pool_wdata_r;
+  logic                  done_valid_r;
+  job_id_t               done_r;
+  logic                  sat_r;
+  fft_tag_t              sat_tag_r;
+  logic                  last_written_r;
 
   always_ff @(posedge i_clk) begin
     pool_page_r    <= page_r;
     pool_addr_r    <= addr_r;
     pool_wdata_r.i <= clip(rnd_i_r);
     pool_wdata_r.q <= clip(rnd_q_r);
+    sat_tag_r      <= tag_r;
     if (last_r) begin
       done_r <= last_id_r;
     end
@@ -148,6 +154,7 @@ module tba_fft_writer
   assign o_done_valid = done_valid_r;
   assign o_done       = done_r;
   assign o_sat        = sat_r;
+  assign o_sat_tag    = sat_tag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -158,6 +165,10 @@ module tba_fft_writer
   a_done_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid_r |-> $past(pool_we_r))
   else $error("tba_fft_writer: done without the last write before it");
+
+  a_sat_tag_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(sat_tag_r))
+  else $error("tba_fft_writer: saturation without a job tag");
 `endif
 
 endmodule
