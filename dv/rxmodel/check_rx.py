@@ -3,6 +3,7 @@ import sys
 
 import numpy as np
 
+import fft_range as fr
 import rx_budget as rb
 import rx_model as rm
 
@@ -210,6 +211,7 @@ class Checker:
         self.bus_ok = dump.expect.get(EVT_BUS_ERR, (0, 0))[1] > 0
         self.published = set()
         self.prach_published = set()
+        self.sat_seen = 0
 
     def fail(self, text):
         self.failures.append(text)
@@ -228,6 +230,7 @@ class Checker:
         self.drops_named()
         self.counters()
         self.overruns(resets)
+        self.fft_saturation()
         if self.checked == 0:
             self.fail("no symbol was checked")
         if any(r["required"] for r in self.case.data.get("prach", [])) and self.prach_checked == 0:
@@ -428,6 +431,10 @@ class Checker:
             return
         if any(block[size:]):
             self.fail("%s: padding not zero" % where)
+        peak = fr.symbol_peak(self.model, symbol, ant)
+        if fr.verdict(peak):
+            self.saturated_job(where, status, peak)
+            return
         ref = self.model.bins(symbol, ant)
         bound = np.repeat(rb.bin_bound(self.model, symbol, ant, ref), 2)
         if symbol["comp"]:
@@ -444,11 +451,13 @@ class Checker:
         if not symbol["comp"] and symbol["n_rb"] == SNR_RB and snr < SNR_MIN_DB:
             self.fail("%s: SNR %.1f dB below %.0f dB" % (where, snr, SNR_MIN_DB))
         must, may = sat
+        may = may or peak >= fr.CLEAR_BELOW
         flagged = bool(status & (1 << 1))
         if must and not flagged:
             self.fail("%s: saturated bit clear, the model's bins saturate" % where)
         if flagged and not may:
-            self.fail("%s: saturated bit set, the model's bins stay inside 16 bits" % where)
+            self.fail("%s: saturated bit set, the model's bins stay inside 16 bits and its FFT"
+                      " stages peak at %.2f of full scale" % (where, peak / fr.FULL_SCALE))
 
     def uncompressed(self, block, ref, bound):
         values = np.concatenate([rm.unpack_rb_iq(block[48 * r:48 * r + 48])
@@ -541,6 +550,53 @@ class Checker:
         if got < lost + REFUSED_OVERRUNS * refused:
             self.fail("counter overrun: %d, below the %d lost antennas of published slots and %d"
                       " for %d refused" % (got, lost, REFUSED_OVERRUNS * refused, refused))
+
+    # FFT SATURATION
+
+    def saturated_job(self, where, status, peak):
+        """A job whose FFT stages exceed the range in the model. Its bins are
+        whatever the saturation left and are not checked for accuracy."""
+        self.sat_seen += 1
+        if not status & (1 << 1):
+            self.fail("%s: saturated bit clear, an FFT stage of the model peaks at %.2f of full"
+                      " scale" % (where, peak / fr.FULL_SCALE))
+        print("%s: FFT stages peak at %.2f of full scale, saturated bit %d, bins not checked for"
+              " accuracy" % (where, peak / fr.FULL_SCALE, (status >> 1) & 1))
+
+    def fft_saturation(self):
+        """Runs that plan FFT saturation: the model must predict it for
+        exactly the planned jobs and refuse no job, every planned job must have
+        been checked, and the FFT counter must lie between one cycle per
+        planned job and the cycles those jobs spend in the unit."""
+        plan = self.case.data.get("sat")
+        if plan is None:
+            return
+        planned = [list(job) for job in plan["jobs"]]
+        predicted = []
+        for symbol in self.case.symbols:
+            for ant in range(rm.N_ANT):
+                peak = fr.symbol_peak(self.model, symbol, ant)
+                state = fr.verdict(peak)
+                if state is None:
+                    self.fail("carrier %d %s ant %d: FFT stages peak at %.2f of full scale, in the"
+                              " band where no prediction is made"
+                              % (symbol["car"], tag_of(symbol), ant, peak / fr.FULL_SCALE))
+                elif state:
+                    predicted.append(fr.job_key(symbol, ant))
+        if sorted(predicted) != sorted(planned):
+            self.fail("the model predicts FFT saturation in jobs %s, the stimulus planned %s"
+                      % (predicted, planned))
+        if self.sat_seen != len(planned):
+            self.fail("%d saturating antenna blocks checked, %d planned"
+                      % (self.sat_seen, len(planned)))
+        if not self.dump.counters:
+            self.fail("no counters in the dump, the FFT saturation counter is unchecked")
+            return
+        got = self.dump.counters[rm.COUNTERS.index("sat_fft")]
+        low, high = len(planned), fr.EVENT_SPAN * len(planned)
+        print("FFT saturation counter %d, expected %d to %d" % (got, low, high))
+        if not low <= got <= high:
+            self.fail("counter sat_fft: %d, expected %d to %d" % (got, low, high))
 
 
 # REPORT
