@@ -51,6 +51,7 @@ import zlib
 import numpy as np
 from scipy.signal import firwin, resample_poly
 
+import fft_range as fr
 import rx_model as rm
 import synth_capture as sc  # dv/model, on the path through rx_model
 
@@ -768,6 +769,94 @@ def expect_saturation(case, iq, skips):
                 counters.pop("sat_fft", None)
 
 
+# FFT SATURATION
+
+
+SAT_OVER = 4.0  # tone bin of a chosen job, of full scale
+SAT_FAR = 2.0  # chosen jobs peak this far above the saturated threshold
+SAT_CLEAR_MOST = 0.75  # every other job's largest stage, of full scale
+SAT_TONE_BIN = 5  # subcarrier 6N + 5
+SAT_TONE_GUARD = 64  # Ts of zeros either side of the tone for the interpolator
+# (symbol of the carrier, carrier, antenna) of sat_neighbours: inner and outer
+# streams of both carriers, each with clear symbol times in between
+SAT_NEIGHBOURS = ((1, 1, 1), (3, 0, 2), (5, 0, 0), (7, 1, 3))
+KEYS.update({"sat_car": int, "sat_ant": int, "sat_index": int, "sat_over": float})
+
+
+def saturation_targets(test, keys):
+    if test.startswith("sat_neighbours"):
+        return list(SAT_NEIGHBOURS)
+    return [(keys.get("sat_index", 2), keys.get("sat_car", 0), keys.get("sat_ant", 1))]
+
+
+def tone_at_adc(case, symbol, ant, amplitude):
+    """(adc.hex lines, samples) of a tone on bin SAT_TONE_BIN of one window:
+    exactly the window's 2048 stream samples, interpolated and mixed as the
+    carrier's signal is. The CP before the next window (144 Ts or more) is
+    longer than the interpolator and the DDC together, so no other window of
+    the stream sees it."""
+    car = symbol["car"]
+    lock = case.locks[symbol["lock"]]
+    begin = symbol["frame"] * rm.FRAME_TS + symbol["win_start"] - SAT_TONE_GUARD
+    n = np.arange(rm.NFFT + 2 * SAT_TONE_GUARD) - SAT_TONE_GUARD
+    inside = (n >= 0) & (n < rm.NFFT)
+    wave = amplitude * np.exp(2j * np.pi * (SAT_TONE_BIN + 0.5) * n / rm.NFFT) * inside
+    up = resample_poly(wave, rm.ADC_PER_TS, 1, window=upsampler())
+    adc_n = begin * rm.ADC_PER_TS + np.arange(up.size)
+    mix = np.exp(2j * np.pi * carrier_phase(lock, car, adc_n) / rm.PHASE_MOD)
+    return case.lock_line(symbol["lock"]) + adc_n, up * mix
+
+
+def add_saturation(case, iq, skips, keys):
+    """Tones that saturate the FFT in the chosen jobs only, checked against
+    the model's stage peaks of every job. The FFT counter is left to the
+    checker, the DDC, PRACH and packer counters stay at zero."""
+    over = keys.get("sat_over", SAT_OVER)
+    chosen = []
+    for index, car, ant in saturation_targets(case.test, keys):
+        own = [s for s in case.symbols if s["lock"] == 0 and s["car"] == car]
+        if not 1 <= index < len(own) - 1 or not all(s["required"] for s in own[index - 1:index + 2]):
+            raise rm.RxError("symbol %d of carrier %d needs a required symbol either side"
+                             % (index, car))
+        symbol = own[index]
+        if symbol["comp"]:
+            raise rm.RxError("carrier %d carries a saturating symbol and must be uncompressed,"
+                             " since its saturated bins would saturate the packer" % car)
+        bank = case.bank(symbol["lock"], symbol["frame"])
+        gain = bank["gain"][car][ant] / rm.tm.U15
+        amplitude = over * fr.FULL_SCALE * (1 << rm.shift_count(symbol["fft_shift"])) / rm.NFFT
+        lines, tone = tone_at_adc(case, symbol, ant, amplitude / gain)
+        if lines.min() < 0 or lines.max() >= iq.shape[0]:
+            raise rm.RxError("the tone lies outside the ADC samples")
+        real = iq[lines, ant, 0] + tone.real
+        imag = iq[lines, ant, 1] + tone.imag
+        if min(real.min(), imag.min()) < -32768 or max(real.max(), imag.max()) > 32767:
+            raise rm.RxError("the tone clips at the ADC")
+        iq[lines, ant, 0] = np.round(real)
+        iq[lines, ant, 1] = np.round(imag)
+        chosen.append(fr.job_key(symbol, ant))
+
+    model = rm.RxModel(case, iq[:, :, 0] + 1j * iq[:, :, 1], skips)
+    if model.stream_peak() > SAT_NEAR_DDC:
+        raise rm.RxError("a stream sample comes near saturation in the DDC")
+    hot, cold = [], []
+    for symbol in case.symbols:
+        for ant in range(rm.N_ANT):
+            peak = fr.symbol_peak(model, symbol, ant)
+            (hot if fr.job_key(symbol, ant) in chosen else cold).append(peak)
+    if min(hot) < SAT_FAR * fr.SATURATED_ABOVE:
+        raise rm.RxError("a chosen job peaks at %.2f of full scale, below %.2f"
+                         % (min(hot) / fr.FULL_SCALE, SAT_FAR * fr.SATURATED_ABOVE / fr.FULL_SCALE))
+    if max(cold) > SAT_CLEAR_MOST * fr.FULL_SCALE:
+        raise rm.RxError("a job that must not saturate peaks at %.2f of full scale, above %.2f"
+                         % (max(cold) / fr.FULL_SCALE, SAT_CLEAR_MOST))
+    case.data["sat"] = {"jobs": chosen, "over": over}
+    case.expect_counters.pop("sat_fft", None)
+    print("FFT saturation in %d jobs at %.2f to %.2f of full scale, %d other jobs at most %.2f"
+          % (len(hot), min(hot) / fr.FULL_SCALE, max(hot) / fr.FULL_SCALE, len(cold),
+             max(cold) / fr.FULL_SCALE))
+
+
 # FILES FOR THE TESTBENCH
 
 
@@ -987,6 +1076,8 @@ def generate(rundir, seed, test, keys=None):
         if not iq[line].any():
             iq[line, 0, 0] = 1
 
+    if test.startswith("sat_"):
+        add_saturation(case, iq, skips, keys)
     expect_saturation(case, iq, skips)
 
     stim.case = case
