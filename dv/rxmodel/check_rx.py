@@ -583,6 +583,13 @@ class Checker:
                               % (symbol["car"], tag_of(symbol), ant, peak / fr.FULL_SCALE))
                 elif state:
                     predicted.append(fr.job_key(symbol, ant))
+        for rep in self.case.data.get("prach", []):
+            for ant in range(rm.N_ANT):
+                peak = fr.stage_peak(self.model.prach_capture(rep, ant), rep["fft_shift"], False)
+                if fr.verdict(peak) is not False:
+                    self.fail("carrier %d %s ant %d: FFT stages peak at %.2f of full scale, a"
+                              " PRACH job is planned clear of saturation"
+                              % (rep["car"], prach_tag(rep), ant, peak / fr.FULL_SCALE))
         if sorted(predicted) != sorted(planned):
             self.fail("the model predicts FFT saturation in jobs %s, the stimulus planned %s"
                       % (predicted, planned))

@@ -780,12 +780,18 @@ SAT_TONE_GUARD = 64  # Ts of zeros either side of the tone for the interpolator
 # (symbol of the carrier, carrier, antenna) of sat_neighbours: inner and outer
 # streams of both carriers, each with clear symbol times in between
 SAT_NEIGHBOURS = ((1, 1, 1), (3, 0, 2), (5, 0, 0), (7, 1, 3))
+# sat_prach: stream 7 in symbol 13 of subframe 0 and symbol 10 of subframe 1,
+# whose windows end while the two repetitions of a format 2 occasion in
+# subframe 0 finish their capture
+SAT_PRACH = ((13, 1, 3), (24, 1, 3))
 KEYS.update({"sat_car": int, "sat_ant": int, "sat_index": int, "sat_over": float})
 
 
 def saturation_targets(test, keys):
     if test.startswith("sat_neighbours"):
         return list(SAT_NEIGHBOURS)
+    if test.startswith("sat_prach"):
+        return list(SAT_PRACH)
     return [(keys.get("sat_index", 2), keys.get("sat_car", 0), keys.get("sat_ant", 1))]
 
 
@@ -844,6 +850,9 @@ def add_saturation(case, iq, skips, keys):
         for ant in range(rm.N_ANT):
             peak = fr.symbol_peak(model, symbol, ant)
             (hot if fr.job_key(symbol, ant) in chosen else cold).append(peak)
+    for rep in case.data.get("prach", []):
+        for ant in range(rm.N_ANT):
+            cold.append(fr.stage_peak(model.prach_capture(rep, ant), rep["fft_shift"], False))
     if min(hot) < SAT_FAR * fr.SATURATED_ABOVE:
         raise rm.RxError("a chosen job peaks at %.2f of full scale, below %.2f"
                          % (min(hot) / fr.FULL_SCALE, SAT_FAR * fr.SATURATED_ABOVE / fr.FULL_SCALE))
