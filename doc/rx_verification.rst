@@ -86,6 +86,12 @@ prach0 to prach4,    every PRACH format on both carriers, bins and detection; fo
 prach, prach_load    in every subframe with all eight streams receiving every symbol
 prach_x2             formats 1 and 3 in subframe 9 with a commit that changes the PRACH
                      settings at the next frame start (release)
+sat_one              a tone saturates the FFT in one symbol of one stream, every other
+                     job stays below 0.75 of full scale: saturated bits and FFT counter
+sat_neighbours       the same in four symbols of four streams of aligned carriers, so
+                     that jobs of both carriers run back to back with the saturating one
+sat_prach            the saturating jobs end their symbol times while the repetitions
+                     of a format 2 occasion finish, so a PRACH job follows each
 ===================  ==================================================================
 
 The runs marked release take a frame or more (5 to 7 million cycles) and stand

@@ -133,6 +133,7 @@ last reset.
 | `latency_margin` | cycles from a window's last sample by which its slot must be published |
 | `level_dbfs`, `modulation` | signal level and modulation |
 | `prach_occasions`, `prach`, `prach_margin` | PRACH tests only: the occasions, the expected PRACH slots (see below) and their latency margin |
+| `sat` | `sat_` tests only: `jobs`, the `[lock, car, frame, subframe, symbol, ant]` of every job planned to saturate the FFT, and `over`, the tone's bin over full scale |
 
 A lock entry holds `pulse` (cycle), `advance` (RX_ADVANCE), `sfn_init`,
 `s0` (cycle of the first frame start), `relock_cycle` and `reset_cycle`
@@ -266,7 +267,9 @@ After the slots, in this order:
   SLOTS; the order of indices is the testbench's to check.
 - Status: the saturated bit must be set where the model's bins exceed
   16 bits by more than the bound, and clear where they stay inside by more
-  than the bound. A lost or bus-error bit is accepted only when the
+  than the bound. It must also be set where an FFT stage of the model
+  exceeds the unit's range (see FFT saturation below), and then the bins
+  of that antenna are not checked for accuracy. A lost or bus-error bit is accepted only when the
   testbench allows a nonzero overrun or bus error count (`EXPECT 6` or
   `EXPECT 9`), and that antenna's bins are then skipped.
 - Overruns: the overrun counter must hold at least the lost antennas of the
@@ -302,3 +305,28 @@ PRACH needed these changes in dv/rxtop, and the testbench has them now:
 - PRACH tests in tb_rx_top.tests. The runner hands the test's own name to
   rx_stim.py, so the name carries the word (`prach0` to `prach4`, `prach`,
   `prach_x2`, `prach_load`).
+
+## FFT saturation
+
+The FFT unit's input, its eleven stages (18 bits, s2.15) and its bins
+(s2.13) share one range, 32,768 s2.13 LSB. For each job the model takes the
+magnitude of the rotated input and of every stage output, stage s being the
+2^(s+1)-point DFT over samples 2^(10-s) apart, scaled by the shifts of stage
+s and the ones before. No twiddle changes a magnitude. Below 0.95 of the
+range neither part can saturate, and above 1.05 sqrt(2) of it one must.
+Between the two the checker makes no prediction.
+
+Test names starting with `sat_` add a tone on bin 6N + 5 of the chosen
+windows, exactly 2048 stream samples long, so that the tone's bin is
+`sat_over` (default 4) times full scale. `sat_one` chooses symbol
+`sat_index` (default 2) of carrier `sat_car` (0) on antenna `sat_ant` (1),
+`sat_neighbours` four jobs of both carriers, and `sat_prach` two jobs that
+end their symbol times while a format 2 occasion of subframe 0 finishes its
+repetitions. The generator refuses a case in which a chosen job peaks below
+twice the saturation threshold, another job or a PRACH job above 0.75 of the
+range, a stream sample near the DDC's limit, or a chosen carrier that is
+compressed. The checker then requires that the model predicts exactly the
+planned jobs, that every planned job was checked, that no job lies in the
+band, and that the FFT counter lies between the number of planned jobs and
+4,141 cycles for each.
+
