@@ -92,6 +92,8 @@ sat_neighbours       the same in four symbols of four streams of aligned carrier
                      that jobs of both carriers run back to back with the saturating one
 sat_prach            the saturating jobs end their symbol times while the repetitions
                      of a format 2 occasion finish, so a PRACH job follows each
+sat_early            aligned carriers, no shift before stage 6 and a tone 32 times full
+                     scale, so that the job saturates from its first stages on
 ===================  ==================================================================
 
 The runs marked release take a frame or more (5 to 7 million cycles) and stand

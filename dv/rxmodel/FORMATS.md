@@ -322,7 +322,7 @@ windows, exactly 2048 stream samples long, so that the tone's bin is
 `sat_index` (default 2) of carrier `sat_car` (0) on antenna `sat_ant` (1),
 `sat_neighbours` four jobs of both carriers, and `sat_prach` two jobs that
 end their symbol times while a format 2 occasion of subframe 0 finishes its
-repetitions. The generator refuses a case in which a chosen job peaks below
+repetitions. Any other `sat_` name (`sat_early`) chooses as `sat_one` does. The generator refuses a case in which a chosen job peaks below
 twice the saturation threshold, another job or a PRACH job above 0.75 of the
 range, a stream sample near the DDC's limit, or a chosen carrier that is
 compressed. The checker then requires that the model predicts exactly the
