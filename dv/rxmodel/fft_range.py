@@ -13,8 +13,9 @@ FULL_SCALE = 32768.0
 CLEAR_BELOW = 0.95 * FULL_SCALE
 SATURATED_ABOVE = 1.05 * np.sqrt(2.0) * FULL_SCALE
 
-# Cycles from a job's first sample at the IFFT input to its last write
-EVENT_SPAN = 4141
+# Cycles in which one job can raise the FFT event: a cycle after its first
+# read (r + 1) up to a cycle after its last write (r + 4152)
+EVENT_SPAN = 4152
 
 
 def stage_peaks(samples, fft_shift, rotate=True):

@@ -328,5 +328,6 @@ range, a stream sample near the DDC's limit, or a chosen carrier that is
 compressed. The checker then requires that the model predicts exactly the
 planned jobs, that every planned job was checked, that no job lies in the
 band, and that the FFT counter lies between the number of planned jobs and
-4,141 cycles for each.
+4,152 cycles for each (a cycle after a job's first read to a cycle after
+its last write).
 
