@@ -74,6 +74,8 @@ KEYS.update({"prach_level": float, "prach_occasions": int, "prach_margin": int,
 SECOND_LOCK_KEYS = ("n_rb0", "n_rb1", "comp0", "comp1", "en0", "en1", "cp_mask0", "cp_mask1",
                     "fft_adv0", "fft_adv1", "tdd_pattern", "uppts")
 KEYS.update({key + "_2": int for key in SECOND_LOCK_KEYS})
+KEYS.update({"%s%d_2" % (key, car): int for key in PRACH_CAR_KEYS for car in range(2)})
+KEYS["relock_after_prach"] = int
 IGNORED_KEYS = ("test",)
 
 CHANNEL_MHZ = {6: 1.4, 15: 3.0, 25: 5.0, 50: 10.0, 75: 15.0, 100: 20.0}
@@ -481,6 +483,23 @@ def prach_end(lock, count, margin):
     return end
 
 
+def prach_second_keys(keys):
+    """PRACH settings of the second lock, from the keys ending in _2."""
+    return {k[:-2]: v for k, v in keys.items() if k.startswith("prach_") and k.endswith("_2")}
+
+
+def prach_relock_cycle(lock, delay):
+    """Relock `delay` cycles after the last sequence sample of the first
+    repetition of the lock's first taken occasion, so that a capture on every
+    PRACH carrier is cut before its first job can leave."""
+    probe = dict(lock, relock_cycle=lock["s0"] + 3 * rm.FRAME_CYC, reset_cycle=None)
+    plan = [o for o in rm.prach_plan([probe], 0) if o["state"] == "taken"]
+    if not plan:
+        raise rm.RxError("the PRACH settings give no occasion to cut")
+    first = rm.prach_repetitions([probe], plan[:1], probe["relock_cycle"], 0)[0]
+    return first["last_cycle"] + delay
+
+
 def draw_preambles(rng, case, occasions, rel_db):
     """Root, cyclic shift, delay and antenna phases of every occasion that may be taken."""
     out = {}
@@ -878,6 +897,8 @@ def generate(rundir, seed, test, keys=None):
         return end
 
     end = lock_end_after(locks[0])
+    if kind and "relock_after_prach" in keys:
+        end = prach_relock_cycle(locks[0], keys["relock_after_prach"])
     resets = []
 
     # SECOND BANK AT FRAME 1 OF THE SAME LOCK
@@ -914,8 +935,8 @@ def generate(rundir, seed, test, keys=None):
         pulse_2 = end + keys.get("relock_gap", RELOCK_GAP)
         locks.append(lock_entry(rng, keys, pulse_2, phase, second, False))
         if kind:
-            draw_prach(prach_rng, kind, formats, {}, second, locks[1]["sfn_init"], level_lsb,
-                       rel_db)
+            draw_prach(prach_rng, kind, formats, prach_second_keys(keys), second,
+                       locks[1]["sfn_init"], level_lsb, rel_db)
         end = lock_end_after(locks[1])
     run_cycles = end
 
