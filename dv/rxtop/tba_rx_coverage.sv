@@ -60,6 +60,17 @@ class tba_rx_coverage;
     prach_result: coverpoint outcome {
       bins slot = {OUT_SLOT};
       bins flush = {OUT_FLUSH};
+      bins ring_full = {OUT_RING_FULL};
+    }
+  endgroup
+
+  // SKIPPED PRACH OCCASION
+  // Only formats 1 to 3 outlast the next subframe's occasion.
+  covergroup cg_rx_prach_skip with function sample(int format);
+    skip_format: coverpoint format {
+      bins f1 = {1};
+      bins f2 = {2};
+      bins f3 = {3};
     }
   endgroup
 
@@ -99,6 +110,7 @@ class tba_rx_coverage;
   function new();
     cg_rx_symbol = new();
     cg_rx_prach = new();
+    cg_rx_prach_skip = new();
     cg_rx_antenna = new();
     cg_rx_counters = new();
   endfunction

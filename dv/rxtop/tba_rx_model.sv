@@ -98,6 +98,7 @@ class tba_rx_model;
   longint          commits[$];  // frame starts at which a commit was served
   longint          pulse_err_at[$];
   longint          prach_skip_at[$];     // first CP sample of each skipped occasion
+  int              prach_skip_format[$];
   longint          prach_undecided_at[$];
   longint          lat_prach = 120000;   // PRACH repetition end to published slot
 
@@ -303,6 +304,7 @@ class tba_rx_model;
   function void build_prach();
     int cp_ts[5] = '{3168, 21024, 6240, 21024, 448};
     prach_skip_at.delete();
+    prach_skip_format.delete();
     prach_undecided_at.delete();
     foreach (locks[i]) begin
       tba_rx_lock lk = locks[i];
@@ -327,6 +329,7 @@ class tba_rx_model;
             if (first >= lk.end_at) continue;
             if (first < busy_to[c]) begin
               prach_skip_at.push_back(first);
+              prach_skip_format.push_back(fmt);
               continue;
             end
             if (first < busy_to[c] + 16 * 240) begin

@@ -338,6 +338,7 @@ class tba_rx_scoreboard;
         if (may_refuse(s)) behind++;
       end
     end
+    if (cov != null) foreach (model.prach_skip_format[i]) cov.cg_rx_prach_skip.sample(model.prach_skip_format[i]);
     check_abandoned();
     foreach (ddr.closed[k])
       if (k < ddr.closed_limit && ddr.closed[k].header.resp == 2'b00 && !ddr.closed[k].dumped)
