@@ -77,9 +77,11 @@ value, are left to the testbench and listed in its output.
 | `prach_occasions` | taken occasions per carrier that the run covers (default 1, `prach_x2` 2, `prach_load` 3) |
 | `prach_margin` | latency margin of a PRACH repetition in cycles (default 120,000), as `margin` for symbols |
 | `slots2`, `slots3`, `slot_stride2`, `slot_stride3`, `block_stride2`, `block_stride3` | PRACH ring geometry |
+| `prach_format0_2`, `prach_mask0_2` and the other PRACH keys with `_2` | PRACH settings of the second lock |
+| `relock_after_prach` | with `relock`: the relock comes this many cycles after the last sequence sample of the first repetition of the first lock's first taken occasion |
 
 The PRACH keys set the first lock. A second lock draws its own PRACH
-settings with the same formats.
+settings with the same formats, except those that the keys ending in `_2` fix.
 
 ### regs.txt
 
