@@ -89,9 +89,9 @@ prach_x2             formats 1 and 3 in subframe 9 with a commit that changes th
 prach_ring_full      a PRACH ring of two slots that software leaves unread: the second
                      occasion finds it full (no write, counter, interrupt), the third
                      is written after software reads, with the next sequence number
-prach_relock         relock just after the first repetition of format 2 on both
-                     carriers: no slot of the cut occasion, every page back, then a
-                     new lock with format 0
+prach_relock,        relock just after the first repetition of format 2 on both
+prach_relock_mid     carriers, or in its middle: no slot of the cut occasion, every
+                     page back, then a new lock with format 0
 prach_skip           formats 2 and 3 with occasions inside the running ones: the skip
                      counter as each record arrives, only the running occasions' slots
 ===================  ==================================================================

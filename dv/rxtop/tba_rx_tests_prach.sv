@@ -19,7 +19,7 @@ class tba_rx_prach_tests;
   // Called by the dispatch after its own settings, before the start
   static task hook(tba_rx_env env, string name, longint s0);
     tba_rx_prach_tests p;
-    if (!(name inside {"prach_ring_full", "prach_relock", "prach_skip"})) return;
+    if (!(name inside {"prach_ring_full", "prach_relock", "prach_relock_mid", "prach_skip"})) return;
     p = new(env, name, s0);
     p.configure();
     fork
@@ -36,7 +36,7 @@ class tba_rx_prach_tests;
     while (env.t0 < 0) @(negedge env.ctl.clk);
     case (name)
       "prach_ring_full": ring_full();
-      "prach_relock": relock();
+      "prach_relock", "prach_relock_mid": relock();
       "prach_skip": skip();
       default: ;
     endcase
@@ -158,18 +158,19 @@ class tba_rx_prach_tests;
 
   // RELOCK
   // Format 2 in subframe 0 on both carriers and a relock shortly after the
-  // first repetition's last sequence sample. Its capture samples need stream
-  // samples up to 211 Ts beyond the last one, so no job of the repetition
-  // can have left, and the flush stops both repetitions: no PRACH slot of the
-  // lock, and every page back once the block is idle. The second lock
-  // captures format 0 in its subframe 0 on both carriers.
+  // first repetition's last sequence sample (prach_relock) or in the middle
+  // of it (prach_relock_mid). Its capture samples need stream samples up to
+  // 211 Ts beyond the last one, so no job of the repetition can have left,
+  // and the flush stops both repetitions: no PRACH slot of the lock, and
+  // every page back once the block is idle. The second lock captures format 0
+  // in its subframe 0 on both carriers.
   task relock();
     longint relock_at = -1;
     longint pulse2;
     longint s0_2;
     longint advance = 0;
     longint sfn_init = 0;
-    int     delay;
+    int     delay = 0;
     longint rep0;
     bit [31:0] st;
     tba_rx_slot_trace got[$];
@@ -192,14 +193,14 @@ class tba_rx_prach_tests;
       return;
     end
     // the capture of the last sequence sample needs 188 Ts more (3,008 cycles)
-    if (relock_at <= rep0 || relock_at > rep0 + 2000)
-      env.error($sformatf("relock in cycle %0d, expected 1 to 2,000 cycles after the first repetition ends in %0d",
-                          relock_at, rep0));
+    if (relock_at != rep0 + delay || delay > 2000)
+      env.error($sformatf("relock in cycle %0d, expected %0d cycles (at most 2,000) after the first repetition ends in %0d",
+                          relock_at, delay, rep0));
     pulse2 = env.tcase.pulses[1];
     s0_2 = pulse2 + tba_pkg::FRAME_CYC - advance;
     while (s0_2 % 4 != env.tcase.adc_first % 4) s0_2++;
-    $display("[prach] relock in cycle %0d, %0d cycles after the first repetition; second lock S0 %0d", relock_at,
-             relock_at - rep0, s0_2);
+    $display("[prach] relock in cycle %0d, first repetition ends in cycle %0d, second lock S0 %0d", relock_at, rep0,
+             s0_2);
 
     // idle between the flush and the next pulse
     env.wait_case(pulse2 - 2000);
