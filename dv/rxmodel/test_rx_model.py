@@ -766,3 +766,25 @@ def test_testbench_words_are_left_alone():
     assert keys == {"n_rb0": 25} and ignored == ["drop_pulse", "stall"]
     with pytest.raises(rm.RxError):
         rs.parse_overrides(["+n_rb0"])
+
+
+def test_prach_relock_case(tmp_path, monkeypatch):
+    """The relock lands the given number of cycles after the last sequence
+    sample of the first repetition, and the keys ending in _2 set the PRACH of
+    the second lock."""
+    no_samples(monkeypatch)
+    stim = make(tmp_path, "prach_relock", seed=5, prach_format0=2, prach_format1=2,
+                prach_mask0=1, prach_mask1=1, prach_format0_2=0, prach_format1_2=0,
+                prach_mask0_2=1, prach_mask1_2=1, relock_after_prach=1000, relock_gap=20000)
+    case = stim.case
+    first, second = case.locks
+    rep0_last = first["s0"] + rm.CYC_PER_TS * (6240 + 24576 - 1)
+    assert first["relock_cycle"] == rep0_last + 1000
+    assert stim.sections[1][0] == rep0_last + 1000 and stim.sections[1][1][0] == (0x008, 2)
+    assert second["pulse"] == rep0_last + 1000 + 20000
+    bank = second["banks"][0]
+    assert bank["prach_format"] == [0, 0] and bank["prach_mask"] == [1, 1]
+    reps = case.data["prach"]
+    assert [(r["lock"], r["rep"], r["required"]) for r in reps] == [
+        (0, 0, False), (0, 0, False), (1, 0, True), (1, 0, True)]
+    assert case.expect_counters["prach_skip"] == 0
