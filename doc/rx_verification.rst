@@ -94,6 +94,14 @@ sat_prach            the saturating jobs end their symbol times while the repeti
                      of a format 2 occasion finish, so a PRACH job follows each
 sat_early            aligned carriers, no shift before stage 6 and a tone 32 times full
                      scale, so that the job saturates from its first stages on
+prach_ring_full      a PRACH ring of two slots that software leaves unread: the second
+                     occasion finds it full (no write, counter, interrupt), the third
+                     is written after software reads, with the next sequence number
+prach_relock,        relock just after the first repetition of format 2 on both
+prach_relock_mid     carriers, or in its middle: no slot of the cut occasion, every
+                     page back, then a new lock with format 0
+prach_skip           formats 2 and 3 with occasions inside the running ones: the skip
+                     counter as each record arrives, only the running occasions' slots
 ===================  ==================================================================
 
 ``reconfig_small`` and ``prach_x2`` take a frame or more (5 to 7 million
