@@ -508,6 +508,15 @@ module tba_prach_fir
     (wr_entry != svc_left_r))
   else $error("tba_prach_fir: stream %0d history overwritten while it is read", i_wr_stream);
 
+  // DEPTH is no power of two, so the history's address can name words past its end
+  a_write_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr |-> (wr_entry <= ENTRY_LAST))
+  else $error("tba_prach_fir: history write of word %0d past its end", wr_entry);
+
+  a_read_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_en |-> (rd_entry <= ENTRY_LAST))
+  else $error("tba_prach_fir: history read of word %0d past its end", rd_entry);
+
   a_acc_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done |-> fits_acc(
       acc_i_r[ACC_W-1:ACC_W-3]
