@@ -114,6 +114,9 @@ module tba_rx_top
   logic                                  prach_ret_valid;
   logic [RX_PAGE_W-1:0]                  prach_ret_page;
   logic                                  prach_ret_ready;
+  logic                                  fft_ret_valid;
+  logic [RX_PAGE_W-1:0]                  fft_ret_page;
+  logic                                  fft_ret_ready;
   logic                                  pack_free_valid;
   logic [RX_PAGE_W-1:0]                  pack_free_page;
   logic                                  fft_job_valid;
@@ -346,6 +349,9 @@ module tba_rx_top
       .i_prach_take      (prach_take),
       .o_page_ready      (page_ready),
       .o_page            (page),
+      .i_fft_ret_valid   (fft_ret_valid),
+      .i_fft_ret_page    (fft_ret_page),
+      .o_fft_ret_ready   (fft_ret_ready),
       .i_win_ret_valid   (win_ret_valid),
       .i_win_ret_page    (win_ret_page),
       .o_win_ret_ready   (win_ret_ready),
@@ -406,6 +412,9 @@ module tba_rx_top
       .o_done_valid   (done_valid),
       .o_done         (done),
       .i_done_ready   (done_ready),
+      .o_ret_valid    (fft_ret_valid),
+      .o_ret_page     (fft_ret_page),
+      .i_ret_ready    (fft_ret_ready),
       .o_busy         (fft_busy),
       .o_evt          (evt[RX_SRC_FFT])
   );

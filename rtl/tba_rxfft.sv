@@ -1,4 +1,4 @@
-// Forward FFT of receive windows and PRACH sequences, written back in place into the receive pool.
+// Forward FFT of receive windows and PRACH sequences, the packer's bins written back into the receive pool.
 module tba_rxfft
   import tba_pkg::*;
   import tba_rx_pkg::*;
@@ -20,6 +20,9 @@ module tba_rxfft
     output logic                    o_done_valid,
     output rx_job_t                 o_done,
     input  logic                    i_done_ready,
+    output logic                    o_ret_valid,
+    output logic    [RX_PAGE_W-1:0] o_ret_page,
+    input  logic                    i_ret_ready,
     output logic                    o_busy,
     output rx_evt_t                 o_evt
 );
@@ -30,6 +33,10 @@ module tba_rxfft
   localparam int unsigned PAGE_IDX_W = $clog2(PAGES_PER_SYM);
   localparam logic [NFFT_W-1:0] LAST_SAMPLE = '1;
   localparam logic [NFFT_W-1:0] LAST_PRACH = NFFT_W'(PRACH_PAGES * PAGE_WORDS - 1);
+  localparam int unsigned OFFSET_W = NFFT_W - 1;
+  localparam logic [OFFSET_W-1:0] PRACH_HALF_LONG = OFFSET_W'((PRACH_BINS_LONG - 1) / 2);
+  localparam logic [OFFSET_W-1:0] PRACH_HALF_SHORT = OFFSET_W'((PRACH_BINS_SHORT - 1) / 2);
+  localparam logic [2:0] PRACH_FORMAT_SHORT = 3'd4;
 
   typedef struct packed {
     logic               valid;
@@ -54,38 +61,63 @@ module tba_rxfft
 
   // RETIRE QUEUE STATE
   rx_job_t [QUEUE_DEPTH-1:0] q_job_r;
-  logic    [QUEUE_DEPTH-1:0] q_done_r;
-  logic    [QUEUE_DEPTH-1:0] q_sat_r;
-  logic    [QUEUE_DEPTH-1:0] q_fft_r;  // between the job's first IFFT input and its IFFT done
-  logic    [    QUEUE_W-1:0] head_r;
-  logic    [    QUEUE_W-1:0] tail_r;
-  logic    [    COUNT_W-1:0] count_r;
-  logic    [    COUNT_W-1:0] count_nxt;
+  logic [QUEUE_DEPTH-1:0] q_done_r;
+  logic [QUEUE_DEPTH-1:0] q_sat_r;
+  logic [QUEUE_DEPTH-1:0] q_fft_r;  // between the job's first IFFT input and its IFFT done
+  logic [QUEUE_DEPTH-1:0][OFFSET_W-1:0] q_offset_r;  // 6N, or H for PRACH
+  logic [QUEUE_W-1:0] head_r;
+  logic [QUEUE_W-1:0] tail_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
 
   // INTAKE
-  logic                      ready_r;
-  logic                      accept;
-  logic                      accept_fft;
+  logic ready_r;
+  logic accept;
+  logic accept_fft;
 
   assign accept     = i_job_valid && ready_r;
   assign accept_fft = accept && !i_job.lost;
 
+  // BIN LAYOUT
+  // The bins the packer reads go to positions 0 upwards of the job's first pages, in the
+  // packer's order: position i of a symbol job is bin (i - 6N) mod 2048, and position i of a
+  // PRACH job is bin (i - H) mod 1024 of its 1024-point DFT, with H = 419 (format 4: 69).
+  logic                  job_short;
+  logic [    NFFT_W-1:0] job_twelve_n;
+  logic [  OFFSET_W-1:0] job_offset;  // 6N, or H for PRACH
+  logic [PAGE_IDX_W-1:0] job_keep;  // pages the packer reads, the rest go back after their reads
+
+  assign job_short    = (i_job.n_rb[2:0] == PRACH_FORMAT_SHORT);
+  assign job_twelve_n = (NFFT_W'(i_job.n_rb) << 3) + (NFFT_W'(i_job.n_rb) << 2);
+
+  always_comb begin
+    if (i_job.prach) begin
+      job_offset = job_short ? PRACH_HALF_SHORT : PRACH_HALF_LONG;
+      job_keep   = job_short ? PAGE_IDX_W'(1) : PAGE_IDX_W'(PRACH_PAGES);
+    end else begin
+      job_offset = job_twelve_n[NFFT_W-1:1];
+      job_keep   = PAGE_IDX_W'((job_twelve_n + NFFT_W'(PAGE_WORDS - 1)) >> 8);
+    end
+  end
+
   // READ ISSUE
   // One read or zero slot per cycle, and the next job's slot 0 follows the last slot directly.
-  logic                          issue_active_r;
-  logic          [   NFFT_W-1:0] issue_n_r;
-  logic                          issue_prach_r;
-  rx_page_list_t                 issue_pages_r;
-  logic          [  QUEUE_W-1:0] issue_entry_r;
-  logic                          issue_active_nxt;
-  logic          [   NFFT_W-1:0] issue_n_nxt;
-  logic                          issue_prach_nxt;
-  rx_page_list_t                 issue_pages_nxt;
-  logic          [  QUEUE_W-1:0] issue_entry_nxt;
-  logic                          issue_last;
-  logic                          rd_en_r;
-  logic          [RX_PAGE_W-1:0] rd_page_r;
-  logic          [         31:0] phase_r;
+  logic                           issue_active_r;
+  logic          [    NFFT_W-1:0] issue_n_r;
+  logic                           issue_prach_r;
+  rx_page_list_t                  issue_pages_r;
+  logic          [   QUEUE_W-1:0] issue_entry_r;
+  logic          [PAGE_IDX_W-1:0] issue_keep_r;
+  logic                           issue_active_nxt;
+  logic          [    NFFT_W-1:0] issue_n_nxt;
+  logic                           issue_prach_nxt;
+  rx_page_list_t                  issue_pages_nxt;
+  logic          [   QUEUE_W-1:0] issue_entry_nxt;
+  logic          [PAGE_IDX_W-1:0] issue_keep_nxt;
+  logic                           issue_last;
+  logic                           rd_en_r;
+  logic          [ RX_PAGE_W-1:0] rd_page_r;
+  logic          [          31:0] phase_r;
 
   assign issue_last = issue_active_r && (issue_n_r == LAST_SAMPLE);
 
@@ -95,12 +127,14 @@ module tba_rxfft
     issue_prach_nxt  = issue_prach_r;
     issue_pages_nxt  = issue_pages_r;
     issue_entry_nxt  = issue_entry_r;
+    issue_keep_nxt   = issue_keep_r;
     if (accept_fft) begin
       issue_active_nxt = 1'b1;
       issue_n_nxt      = '0;
       issue_prach_nxt  = i_job.prach;
       issue_pages_nxt  = i_job.pages;
       issue_entry_nxt  = tail_r;
+      issue_keep_nxt   = job_keep;
     end
   end
 
@@ -110,12 +144,14 @@ module tba_rxfft
       issue_n_r      <= '0;
       issue_prach_r  <= 1'b0;
       issue_entry_r  <= '0;
+      issue_keep_r   <= '0;
       rd_en_r        <= 1'b0;
     end else begin
       issue_active_r <= issue_active_nxt;
       issue_n_r      <= issue_n_nxt;
       issue_prach_r  <= issue_prach_nxt;
       issue_entry_r  <= issue_entry_nxt;
+      issue_keep_r   <= issue_keep_nxt;
       rd_en_r        <= issue_active_nxt && !(issue_prach_nxt && issue_n_nxt[NFFT_W-1]);
     end
   end
@@ -130,6 +166,34 @@ module tba_rxfft
   assign o_rd_en   = rd_en_r && i_rst_n;
   assign o_rd_page = rd_page_r;
   assign o_rd_addr = issue_n_r[7:0];
+
+  // PAGE RETURNS
+  // A page the packer does not read goes back in the cycle after its last read. Pages are read
+  // 256 cycles apart, and the scheduler takes an FFT return ahead of every other return.
+  logic                 ret_now;
+  logic                 ret_valid_r;
+  logic [RX_PAGE_W-1:0] ret_page_r;
+
+  assign ret_now = rd_en_r && (issue_n_r[7:0] == 8'hFF) && (issue_n_r[NFFT_W-1:8] >= issue_keep_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_valid_r <= 1'b0;
+    end else if (ret_now) begin
+      ret_valid_r <= 1'b1;
+    end else if (i_ret_ready) begin
+      ret_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ret_now) begin
+      ret_page_r <= rd_page_r;
+    end
+  end
+
+  assign o_ret_valid = ret_valid_r && i_rst_n;
+  assign o_ret_page  = ret_page_r;
 
   // SLOT TAGS ALONG THE POOL LATENCY
   slot_tag_t [POOL_RD_LAT-1:0] tag_r;
@@ -219,12 +283,16 @@ module tba_rxfft
   );
 
   // WRITE TRANSLATION
-  // A PRACH job keeps only the even bins 2m, the first half of the IFFT's bit-reversed writes,
-  // and writes bin 2m to position m of its four pages.
+  // The IFFT writes bin k to virtual page k / 256, word k mod 256. A PRACH job keeps only the
+  // even bins 2m, and both kinds keep only the bins the packer reads.
   logic          [   QUEUE_W-1:0] wr_entry;
   logic          [PAGE_IDX_W-1:0] wr_index;
   logic                           wr_prach;
   rx_page_list_t                  wr_pages;
+  logic          [  OFFSET_W-1:0] wr_offset;
+  logic          [    NFFT_W-1:0] wr_bin;
+  logic          [    NFFT_W-1:0] wr_limit;
+  logic          [    NFFT_W-1:0] wr_pos;
   logic                           wr_keep;
   logic          [ RX_PAGE_W-1:0] wr_page;
   logic          [           7:0] wr_addr;
@@ -239,17 +307,20 @@ module tba_rxfft
   assign wr_index = fft_page[PAGE_IDX_W-1:0];
   assign wr_prach = q_job_r[wr_entry].prach;
   assign wr_pages = q_job_r[wr_entry].pages;
+  assign wr_offset = q_offset_r[wr_entry];
+  assign wr_bin = {wr_index, fft_addr};
+  assign wr_limit = {wr_offset, 1'b0};
 
   always_comb begin
     if (wr_prach) begin
-      wr_keep = !fft_addr[0];
-      wr_page = wr_pages[{1'b0, wr_index[PAGE_IDX_W-1:1]}];
-      wr_addr = {wr_index[0], fft_addr[7:1]};
+      wr_pos  = {1'b0, wr_bin[NFFT_W-1:1] + wr_offset};
+      wr_keep = !fft_addr[0] && (wr_pos <= wr_limit);
     end else begin
-      wr_keep = 1'b1;
-      wr_page = wr_pages[wr_index];
-      wr_addr = fft_addr;
+      wr_pos  = wr_bin + NFFT_W'(wr_offset);
+      wr_keep = wr_pos < wr_limit;
     end
+    wr_page = wr_pages[wr_pos[NFFT_W-1:8]];
+    wr_addr = wr_pos[7:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -328,7 +399,8 @@ module tba_rxfft
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      q_job_r[tail_r] <= i_job;
+      q_job_r[tail_r]    <= i_job;
+      q_offset_r[tail_r] <= job_offset;
     end
   end
 
@@ -416,6 +488,77 @@ module tba_rxfft
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> (wr_hits_reading == '0))
   else $error("tba_rxfft: write of page %0d before the last read of its job", o_wr_page);
 
+  // Pages the packer reads, and page slots returned since the job was taken
+  logic [QUEUE_DEPTH-1:0][   PAGE_IDX_W-1:0] keep_r;
+  logic [QUEUE_DEPTH-1:0][PAGES_PER_SYM-1:0] returned_r;
+  logic [ PAGE_IDX_W-1:0]                    ret_slot;
+  logic [ PAGE_IDX_W-1:0]                    wr_slot_r;
+
+  assign ret_slot = issue_n_r[NFFT_W-1:8];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_r     <= '0;
+      returned_r <= '0;
+    end else begin
+      for (int e = 0; e < QUEUE_DEPTH; e++) begin
+        if (accept && tail_r == QUEUE_W'(e)) begin
+          keep_r[e]     <= i_job.lost ? '0 : job_keep;
+          returned_r[e] <= '0;
+        end else if (ret_now && issue_entry_r == QUEUE_W'(e)) begin
+          returned_r[e][ret_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_slot_r <= wr_pos[NFFT_W-1:8];
+  end
+
+  logic wr_hits_returned;
+
+  always_comb begin
+    wr_hits_returned = 1'b0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      for (int k = 0; k < PAGES_PER_SYM; k++) begin
+        if (returned_r[e][k] && q_job_r[e].pages[k] == o_wr_page) wr_hits_returned = 1'b1;
+      end
+    end
+  end
+
+  a_write_not_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_en |-> !wr_hits_returned)
+  else $error("tba_rxfft: write of page %0d after its return", o_wr_page);
+
+  a_write_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_en_r |-> (wr_slot_r < keep_r[conj_entry_r]))
+  else $error("tba_rxfft: bin written to page slot %0d, which the packer does not read", wr_slot_r);
+
+  a_ret_job_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ret_now |-> (ret_slot >= keep_r[issue_entry_r]) && !q_job_r[issue_entry_r].lost &&
+                (rd_page_r == q_job_r[issue_entry_r].pages[ret_slot]))
+  else $error("tba_rxfft: return of page %0d, which is not a spare page of the job", rd_page_r);
+
+  a_ret_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ret_now |-> !returned_r[issue_entry_r][ret_slot])
+  else $error("tba_rxfft: page %0d returned twice", rd_page_r);
+
+  a_ret_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ret_now |-> (!ret_valid_r || i_ret_ready))
+  else $error("tba_rxfft: return of page %0d while the last one waits", rd_page_r);
+
+  a_ret_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_ret_valid && !i_ret_ready) |=> (o_ret_valid && $stable(
+      o_ret_page
+  )))
+  else $error("tba_rxfft: return withdrawn before it was taken");
+
   a_rd_page_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> (32'(o_rd_page) < RX_N_PAGE))
   else $error("tba_rxfft: read of page %0d", o_rd_page);
@@ -455,12 +598,12 @@ module tba_rxfft
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_job_ready && !o_done_valid && !o_rd_en && !o_wr_en)
+    !i_rst_n |-> !o_job_ready && !o_done_valid && !o_rd_en && !o_wr_en && !o_ret_valid)
   else $error("tba_rxfft: transfer offered in reset");
 
   a_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (rd_en_r || wr_en_r || out_valid_r) |-> busy_r)
+    (rd_en_r || wr_en_r || out_valid_r || ret_valid_r) |-> busy_r)
   else $error("tba_rxfft: activity while not busy");
 `endif
 

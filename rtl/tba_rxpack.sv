@@ -38,21 +38,18 @@ module tba_rxpack
   localparam int unsigned CREDIT_W = $clog2(FIFO_DEPTH) + 1;
   localparam int unsigned POS_W = NFFT_W;
   localparam int unsigned BINS_W = NFFT_W;
-  localparam logic [POS_W-1:0] PRACH_LONG_START = POS_W'(1024 - (PRACH_BINS_LONG - 1) / 2);
-  localparam logic [POS_W-1:0] PRACH_SHORT_START = POS_W'(1024 - (PRACH_BINS_SHORT - 1) / 2);
   localparam logic [12:0] PRACH_LONG_BEATS = 13'((4 * PRACH_BINS_LONG + BEAT_BYTES - 1) / BEAT_BYTES);
   localparam logic [12:0] PRACH_SHORT_BEATS = 13'((4 * PRACH_BINS_SHORT + BEAT_BYTES - 1) / BEAT_BYTES);
   localparam logic [2:0] PRACH_FORMAT_SHORT = 3'd4;
 
-  typedef enum logic [1:0] {
-    PK_IDLE = 2'd0,
-    PK_READ = 2'd1,
-    PK_FREE = 2'd2
+  typedef enum logic {
+    PK_IDLE = 1'b0,
+    PK_READ = 1'b1
   } pk_state_e;
 
   // JOB INTAKE
-  // A job is taken once the previous one has read its last bin and freed its
-  // pages and its block has been taken, so one block register is enough.
+  // A job is taken once the previous one has read its last bin and its block
+  // has been taken, so one block register is enough.
   pk_state_e                  state_r;
   logic                       done_ready_r;
   logic                       take;
@@ -64,7 +61,6 @@ module tba_rxpack
   logic          [  RB_W+3:0] six_n;
   logic          [  RB_W+3:0] seven_n;
   logic          [  RB_W+3:0] seven_n_up;
-  logic          [ POS_W-1:0] start_pos;
   logic          [BINS_W-1:0] job_bins;
   logic          [      12:0] beats;
 
@@ -78,17 +74,14 @@ module tba_rxpack
   assign seven_n = ((RB_W + 4)'(i_done.n_rb) << 3) - (RB_W + 4)'(i_done.n_rb);
   assign seven_n_up = seven_n + (RB_W + 4)'(3);
 
-  // Symbol jobs read bins 2048 - 6N to 2047 and 0 to 6N - 1. PRACH jobs read
-  // positions 1024 - 419 to 1023 and 0 to 419 (format 4: 69).
+  // The FFT leaves the wanted bins at positions 0 upwards, in sending order
   always_comb begin
     if (job_prach) begin
-      start_pos = job_short ? PRACH_SHORT_START : PRACH_LONG_START;
-      job_bins  = job_short ? BINS_W'(PRACH_BINS_SHORT) : BINS_W'(PRACH_BINS_LONG);
-      beats     = job_short ? PRACH_SHORT_BEATS : PRACH_LONG_BEATS;
+      job_bins = job_short ? BINS_W'(PRACH_BINS_SHORT) : BINS_W'(PRACH_BINS_LONG);
+      beats    = job_short ? PRACH_SHORT_BEATS : PRACH_LONG_BEATS;
     end else begin
-      start_pos = POS_W'(0) - POS_W'(six_n);
-      job_bins  = BINS_W'(six_n) << 1;
-      beats     = i_done.comp ? 13'(seven_n_up >> 2) : 13'(six_n >> 1);
+      job_bins = BINS_W'(six_n) << 1;
+      beats    = i_done.comp ? 13'(seven_n_up >> 2) : 13'(six_n >> 1);
     end
     if (i_done.lost) beats = '0;
   end
@@ -97,7 +90,6 @@ module tba_rxpack
   logic [   POS_W-1:0] pos_r;
   logic [  BINS_W-1:0] left_r;
   logic                comp_r;
-  logic                prach_r;
   logic [         3:0] rb_bin_r;  // bin inside the RB, compressed jobs
   logic [         1:0] rb_mod_r;  // RB index modulo 4
   logic                rb_pad_r;  // the last RB also carries a zero-padded beat
@@ -142,24 +134,20 @@ module tba_rxpack
       pos_r      <= '0;
       left_r     <= '0;
       comp_r     <= 1'b0;
-      prach_r    <= 1'b0;
       rb_bin_r   <= '0;
       rb_mod_r   <= '0;
       rb_pad_r   <= 1'b0;
       word_mod_r <= '0;
     end else if (take) begin
-      pos_r      <= start_pos;
+      pos_r      <= '0;
       left_r     <= i_done.lost ? '0 : job_bins;
       comp_r     <= i_done.comp && !job_prach;
-      prach_r    <= job_prach;
       rb_bin_r   <= '0;
       rb_mod_r   <= '0;
       rb_pad_r   <= (i_done.n_rb[1:0] != 2'd0);
       word_mod_r <= '0;
     end else if (rd_go) begin
-      pos_r <= pos_r + 1'b1;
-      // PRACH positions wrap at 1024
-      if (prach_r) pos_r[POS_W-1] <= 1'b0;
+      pos_r      <= pos_r + 1'b1;
       left_r     <= left_r - 1'b1;
       rb_bin_r   <= (rb_bin_r == 4'(SC_PER_RB - 1)) ? '0 : rb_bin_r + 1'b1;
       word_mod_r <= word_mod_r + 1'b1;
@@ -209,51 +197,24 @@ module tba_rxpack
   end
 
   // PAGE FREES
-  // A page is asked for once its last wanted bin is read, and every other
-  // page of the job once the last bin is read. One leaves per cycle, lowest
-  // list position first.
-  logic [PAGES_PER_SYM-1:0] free_req_r;
-  logic [PAGES_PER_SYM-1:0] freed_r;
-  logic [PAGES_PER_SYM-1:0] job_pages;
-  logic [PAGES_PER_SYM-1:0] free_pick;
-  logic [              2:0] free_idx;
-  logic                     free_valid_r;
-  logic [    RX_PAGE_W-1:0] free_page_r;
-  logic                     page_end;
+  // Pages are read in order, so each goes back after its last word or the
+  // job's last bin. The FFT has returned the pages the packer does not read.
+  logic                 page_end;
+  logic                 free_valid_r;
+  logic [RX_PAGE_W-1:0] free_page_r;
 
-  assign job_pages = prach_r ? PAGES_PER_SYM'((1 << PRACH_PAGES) - 1) : '1;
-  assign page_end  = rd_go && ((pos_r[7:0] == 8'hFF) || rd_last);
-
-  always_comb begin
-    free_pick = '0;
-    free_idx  = '0;
-    for (int unsigned k = 0; k < PAGES_PER_SYM; k++) begin
-      if (free_req_r[PAGES_PER_SYM-1-k]) free_idx = 3'(PAGES_PER_SYM - 1 - k);
-    end
-    if (free_req_r != '0) free_pick[free_idx] = 1'b1;
-  end
+  assign page_end = rd_go && ((pos_r[7:0] == 8'hFF) || rd_last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_req_r   <= '0;
-      freed_r      <= '0;
       free_valid_r <= 1'b0;
     end else begin
-      free_valid_r <= (free_req_r != '0);
-      if (take) begin
-        free_req_r <= '0;
-        freed_r    <= '0;
-      end else begin
-        free_req_r <= free_req_r & ~free_pick;
-        freed_r    <= freed_r | free_pick;
-        if (page_end) free_req_r[rd_page_idx] <= 1'b1;
-        if (page_end && rd_last) free_req_r <= job_pages & ~freed_r & ~free_pick;
-      end
+      free_valid_r <= page_end;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (free_req_r != '0) free_page_r <= pages_r[free_idx];
+    if (page_end) free_page_r <= pages_r[rd_page_idx];
   end
 
   assign o_free_valid = free_valid_r && i_rst_n;
@@ -267,8 +228,7 @@ module tba_rxpack
     state_nxt = state_r;
     case (state_r)
       PK_IDLE: if (take) state_nxt = i_done.lost ? PK_IDLE : PK_READ;
-      PK_READ: if (rd_go && rd_last) state_nxt = PK_FREE;
-      default: if (free_req_r == free_pick) state_nxt = PK_IDLE;
+      default: if (rd_go && rd_last) state_nxt = PK_IDLE;
     endcase
     blk_valid_nxt = take || (blk_valid_r && !i_blk_ready);
   end
@@ -385,10 +345,33 @@ module tba_rxpack
   ))
   else $error("tba_rxpack: beat changed before its handshake");
 
+  // Page slots freed since the job was taken, and the slots it reads
+  logic [PAGES_PER_SYM-1:0] freed_r;
+  logic [PAGES_PER_SYM-1:0] read_pages_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freed_r      <= '0;
+      read_pages_r <= '0;
+    end else if (take) begin
+      freed_r      <= '0;
+      read_pages_r <= i_done.lost ? '0 : PAGES_PER_SYM'((1 << ((32'(job_bins) + 255) / 256)) - 1);
+    end else if (page_end) begin
+      freed_r[rd_page_idx] <= 1'b1;
+    end
+  end
+
   a_free_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (free_req_r != '0) |-> ((free_pick & freed_r) == '0))
-  else $error("tba_rxpack: page freed twice");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) page_end |-> !freed_r[rd_page_idx])
+  else $error("tba_rxpack: page slot %0d freed twice", rd_page_idx);
+
+  a_read_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_go |-> read_pages_r[rd_page_idx])
+  else $error("tba_rxpack: read of page slot %0d, which the FFT returned", rd_page_idx);
+
+  a_all_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> (freed_r == read_pages_r))
+  else $error("tba_rxpack: job taken before the last one freed every page");
 
   a_job_rb_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -21,6 +21,9 @@ module tba_rxsched
     output logic                                   o_page_ready,
     output logic    [               RX_PAGE_W-1:0] o_page,
     // page returns
+    input  logic                                   i_fft_ret_valid,
+    input  logic    [               RX_PAGE_W-1:0] i_fft_ret_page,
+    output logic                                   o_fft_ret_ready,
     input  logic                                   i_win_ret_valid,
     input  logic    [               RX_PAGE_W-1:0] i_win_ret_page,
     output logic                                   o_win_ret_ready,
@@ -169,17 +172,32 @@ module tba_rxsched
   assign o_prach_room = prach_room_r;
 
   // RETURN MERGE
-  // Window returns come first because a window cannot reuse a page slot
-  // before its return is taken.
+  // FFT returns come first, because the FFT holds one return and the next
+  // can follow 256 cycles later. They cost the window unit one cycle in 256,
+  // and a window cannot reuse a page slot before its return is taken, so
+  // window returns come next.
   logic                 alloc_ret_valid;
   logic [RX_PAGE_W-1:0] alloc_ret_page;
   logic                 alloc_ret_ready;
 
-  assign alloc_ret_valid = i_win_ret_valid || i_prach_ret_valid || drain_ret_valid;
-  assign alloc_ret_page = i_win_ret_valid ? i_win_ret_page : (i_prach_ret_valid ? i_prach_ret_page : drain_ret_page);
-  assign o_win_ret_ready = alloc_ret_ready;
-  assign o_prach_ret_ready = alloc_ret_ready && !i_win_ret_valid;
-  assign drain_ret_ready = alloc_ret_ready && !i_win_ret_valid && !i_prach_ret_valid;
+  assign alloc_ret_valid = i_fft_ret_valid || i_win_ret_valid || i_prach_ret_valid || drain_ret_valid;
+
+  always_comb begin
+    if (i_fft_ret_valid) begin
+      alloc_ret_page = i_fft_ret_page;
+    end else if (i_win_ret_valid) begin
+      alloc_ret_page = i_win_ret_page;
+    end else if (i_prach_ret_valid) begin
+      alloc_ret_page = i_prach_ret_page;
+    end else begin
+      alloc_ret_page = drain_ret_page;
+    end
+  end
+
+  assign o_fft_ret_ready = alloc_ret_ready;
+  assign o_win_ret_ready = alloc_ret_ready && !i_fft_ret_valid;
+  assign o_prach_ret_ready = alloc_ret_ready && !i_fft_ret_valid && !i_win_ret_valid;
+  assign drain_ret_ready = alloc_ret_ready && !i_fft_ret_valid && !i_win_ret_valid && !i_prach_ret_valid;
 
   // PAGE ALLOCATOR
   // A take of the PRACH unit in the cycle of a window take is not served.
@@ -269,6 +287,13 @@ module tba_rxsched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_prach |-> (sym_count == '0))
   else $error("tba_rxsched: PRACH job issued while a symbol job waits");
 
+  a_fft_ret_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_fft_ret_valid && !o_fft_ret_ready) |=> (i_fft_ret_valid && $stable(
+      i_fft_ret_page
+  )))
+  else $error("tba_rxsched: FFT return withdrawn before it was taken");
+
   a_win_ret_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_win_ret_valid && !o_win_ret_ready) |=> (i_win_ret_valid && $stable(
@@ -332,6 +357,8 @@ module tba_rxsched
         (!i_prach_job_valid || job_pages_distinct(prach_count_pages, i_prach_job.pages));
     unit_frees = '0;
     if (i_free_valid && 32'(i_free_page) < RX_N_PAGE) unit_frees[i_free_page] = 1'b1;
+    if (i_fft_ret_valid && o_fft_ret_ready && 32'(i_fft_ret_page) < RX_N_PAGE)
+      unit_frees[i_fft_ret_page] = 1'b1;
     if (i_win_ret_valid && o_win_ret_ready && 32'(i_win_ret_page) < RX_N_PAGE)
       unit_frees[i_win_ret_page] = 1'b1;
     if (i_prach_ret_valid && o_prach_ret_ready && 32'(i_prach_ret_page) < RX_N_PAGE) begin
@@ -373,6 +400,10 @@ module tba_rxsched
 
   c_both_takes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_win_take && o_page_ready);
+  c_fft_ret_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fft_ret_valid && !o_fft_ret_ready);
+  c_fft_ret_before_win :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fft_ret_valid && i_win_ret_valid);
   c_drain :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) drain_ret_valid && drain_ret_ready);
 `endif

@@ -19,6 +19,9 @@ module tba_rx_pool_sva
     input logic                                       i_done_ready,
     input rx_job_t                                    i_done_job,
     // pages coming back
+    input logic                                       i_fft_ret_valid,
+    input logic                                       i_fft_ret_ready,
+    input logic    [    RX_PAGE_W-1:0]                i_fft_ret_page,
     input logic                                       i_win_ret_valid,
     input logic                                       i_win_ret_ready,
     input logic    [    RX_PAGE_W-1:0]                i_win_ret_page,
@@ -47,6 +50,8 @@ module tba_rx_pool_sva
 
   phase_e [RX_N_PAGE-1:0] phase_r;
   phase_e [RX_N_PAGE-1:0] phase_nxt;
+  logic   [RX_N_PAGE-1:0] spare_r;  // in the FFT and not read by the packer
+  logic   [RX_N_PAGE-1:0] spare_nxt;
   logic                   bad_move;
   logic   [RX_PAGE_W-1:0] bad_move_page;
   phase_e                 bad_move_from;
@@ -62,12 +67,24 @@ module tba_rx_pool_sva
       PG_QUEUED: return "queued";
       PG_FFT:    return "in the FFT";
       PG_PACK:   return "packing";
+      3'd5:      return "in the FFT and read by the packer";
+      3'd6:      return "in the FFT and not read by the packer";
       default:   return "beyond the pool";
     endcase
   endfunction
 
   function automatic int unsigned page_count(input logic lost, input logic prach);
     return lost ? 0 : (prach ? PRACH_PAGES : PAGES_PER_SYM);
+  endfunction
+
+  // Pages that hold the bins the packer sends: 12 N bins of a symbol, 839
+  // bins of a PRACH sequence (format 4: 139), 256 to a page
+  function automatic int unsigned packed_count(input rx_job_t job);
+    int unsigned bin_count;
+    if (job.lost) return 0;
+    if (job.prach) bin_count = (job.n_rb[2:0] == 3'd4) ? 139 : 839;
+    else bin_count = 12 * int'(job.n_rb);
+    return (bin_count + 255) / 256;
   endfunction
 
   // PHASE MOVES
@@ -93,8 +110,52 @@ module tba_rx_pool_sva
     end
   endtask
 
+  // The FFT takes every page of a job and marks those the packer does not
+  // read, which it returns after reading them
+  task automatic take_fft(input rx_job_t job);
+    move_job(job.lost, job.prach, job.pages, PG_QUEUED, PG_FFT);
+    for (int slot = 0; slot < PAGES_PER_SYM; slot++) begin
+      if (32'(slot) < page_count(job.lost, job.prach) && 32'(job.pages[slot]) < RX_N_PAGE)
+        spare_nxt[job.pages[slot]] = (32'(slot) >= packed_count(job));
+    end
+  endtask
+
+  // At the hand-over the packer gets the pages it reads, and every spare
+  // page of the job must have gone back already
+  task automatic hand_over(input rx_job_t job);
+    for (int slot = 0; slot < PAGES_PER_SYM; slot++) begin
+      logic [RX_PAGE_W-1:0] page;
+      logic                 kept;
+      page = job.pages[slot];
+      kept = 32'(page) < RX_N_PAGE && phase_r[page] == PG_FFT && spare_r[page] && !moved[page];
+      if (32'(slot) < packed_count(job)) begin
+        move(page, PG_FFT, PG_PACK);
+      end else if (32'(slot) < page_count(job.lost, job.prach) && kept) begin
+        bad_move       = 1'b1;
+        bad_move_page  = page;
+        bad_move_from  = PG_FFT;
+        bad_move_to    = PG_PACK;
+        bad_move_phase = 3'd6;
+      end
+    end
+  endtask
+
+  // A return of the FFT must be a spare page of a job in the FFT
+  task automatic fft_return(input logic [RX_PAGE_W-1:0] page);
+    if (32'(page) < RX_N_PAGE && !spare_r[page]) begin
+      bad_move       = 1'b1;
+      bad_move_page  = page;
+      bad_move_from  = PG_FFT;
+      bad_move_to    = PG_FREE;
+      bad_move_phase = 3'd5;
+    end
+    move(page, PG_FFT, PG_FREE);
+    if (32'(page) < RX_N_PAGE) spare_nxt[page] = 1'b0;
+  endtask
+
   always_comb begin
     phase_nxt      = phase_r;
+    spare_nxt      = spare_r;
     moved          = '0;
     bad_move       = 1'b0;
     bad_move_page  = '0;
@@ -107,16 +168,19 @@ module tba_rx_pool_sva
     if (i_sym_push) move_job(i_sym_job.lost, i_sym_job.prach, i_sym_job.pages, PG_FILL, PG_QUEUED);
     if (i_prach_push) move_job(i_prach_job.lost, i_prach_job.prach, i_prach_job.pages, PG_FILL, PG_QUEUED);
     if (i_drain_valid && i_drain_ready) move(i_drain_page, PG_QUEUED, PG_FREE);
-    if (i_fft_valid && i_fft_ready) move_job(i_fft_job.lost, i_fft_job.prach, i_fft_job.pages, PG_QUEUED, PG_FFT);
-    if (i_done_valid && i_done_ready) move_job(i_done_job.lost, i_done_job.prach, i_done_job.pages, PG_FFT, PG_PACK);
+    if (i_fft_valid && i_fft_ready) take_fft(i_fft_job);
+    if (i_fft_ret_valid && i_fft_ret_ready) fft_return(i_fft_ret_page);
+    if (i_done_valid && i_done_ready) hand_over(i_done_job);
     if (i_free_valid) move(i_free_page, PG_PACK, PG_FREE);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= {RX_N_PAGE{PG_FREE}};
+      spare_r <= '0;
     end else begin
       phase_r <= phase_nxt;
+      spare_r <= spare_nxt;
     end
   end
 
@@ -143,6 +207,14 @@ module tba_rx_pool_sva
     bad_access_write = 1'b0;
     bad_access_phase = PG_FREE;
     for (int port = 0; port < RX_POOL_PORTS; port++) begin
+      if (port == RX_POOL_PORT_FFT && i_pool_we[port] && 32'(i_pool_wr_page[port]) < RX_N_PAGE &&
+          spare_r[i_pool_wr_page[port]]) begin
+        bad_access = 1'b1;
+        bad_access_page = i_pool_wr_page[port];
+        bad_access_port = port;
+        bad_access_write = 1'b1;
+        bad_access_phase = 3'd6;
+      end
       if (i_pool_we[port] && !allowed(
               i_pool_wr_page[port], (port == RX_POOL_PORT_WIN) ? PG_FILL : PG_FFT
           )) begin

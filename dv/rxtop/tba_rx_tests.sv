@@ -4,8 +4,8 @@ class tba_rx_tests;
   // Pool high-water mark of aligned carriers at full load with write
   // back-pressure and no PRACH, from the pool size table of the interface
   // specification (receive pool, windows and job queue)
-  localparam int POOL_HIGH_LEAST = 72;
-  localparam int POOL_HIGH_MOST = 76;
+  localparam int POOL_HIGH_LEAST = 69;
+  localparam int POOL_HIGH_MOST = 70;
 
   tba_rx_env env;
   string     name;
