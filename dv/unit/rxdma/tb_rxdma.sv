@@ -17,9 +17,7 @@ module tb_rxdma;
     int           ring;
     int           ant;
     int           n_bins;
-    int           first_pos;
-    int           space;       // read positions, 2048 for symbols and 1024 for PRACH
-    int           n_pages;
+    int           n_pages;     // pages holding the bins, the FFT has returned the others
     int           vals[$];     // wanted bins in read order, Q in [31:16]
     byte unsigned bytes[$];    // block data before padding
     int           beats;
@@ -266,8 +264,9 @@ module tb_rxdma;
     j.beats = (j.bytes.size() + 15) / 16;
   endfunction
 
+  // The FFT leaves wanted bin k at position k of the job's pages
   function automatic int pos_of(job_c j, int k);
-    return (j.first_pos + k) % j.space;
+    return k;
   endfunction
 
   // One wanted bin: rails, exponent boundaries, or a random level per RB
@@ -306,19 +305,13 @@ module tb_rxdma;
     j.job.fft_shift = 11'($urandom);
     j.job.last_of_sf = last_of_sf;
     if (j.job.prach) begin
-      int h1 = (fmt == 4) ? 69 : 419;
-      j.space = 1024;
-      j.first_pos = 1024 - h1;
       j.n_bins = (fmt == 4) ? 139 : 839;
-      j.n_pages = PRACH_PAGES;
     end else begin
-      j.space = 2048;
-      j.first_pos = 2048 - 6 * n_rb;
       j.n_bins = 12 * n_rb;
-      j.n_pages = PAGES_PER_SYM;
     end
     for (int p = 0; p < 8; p++) j.page_last_k[p] = -1;
     if (lost) j.n_bins = 0;
+    j.n_pages = (j.n_bins + 255) / 256;
     for (int k = 0; k < j.n_bins; k++) begin
       int vi;
       int vq;
@@ -548,9 +541,15 @@ module tb_rxdma;
     direct_q.delete();
   endfunction
 
+  // Page fields past the job's own pages name pages the FFT gave back, which may be anyone's now
   function automatic void alloc_pages(job_c j);
-    for (int p = 0; p < j.n_pages; p++) begin
-      int k = $urandom_range(free_pages.size() - 1);
+    for (int p = 0; p < PAGES_PER_SYM; p++) begin
+      int k;
+      if (p >= j.n_pages) begin
+        j.job.pages[p] = RX_PAGE_W'($urandom_range(RX_N_PAGE - 1));
+        continue;
+      end
+      k = $urandom_range(free_pages.size() - 1);
       j.job.pages[p] = RX_PAGE_W'(free_pages[k]);
       free_pages.delete(k);
       for (int w = 0; w < 256; w++) pool_mem[j.job.pages[p]][w] = $urandom;
@@ -783,14 +782,13 @@ module tb_rxdma;
           if (!found && !j.freed[p] && j.job.pages[p] == pk_free_page) begin
             longint due;
             found = 1'b1;
-            if (j.page_last_k[p] >= 0) begin
-              if (j.rd_idx <= j.page_last_k[p]) fail($sformatf("job %0d page %0d freed before its last bin", j.id, pk_free_page));
-              due = j.last_rd[p];
-            end else begin
-              if (j.rd_idx != j.n_bins) fail($sformatf("job %0d page %0d without wanted bins freed before the job ended", j.id, pk_free_page));
-              due = j.reads_end;
-            end
-            if (cycle - due > 12) fail($sformatf("job %0d page %0d freed %0d cycles late", j.id, pk_free_page, cycle - due));
+            // every page holds wanted bins, and goes back in the cycle of its last read
+            if (j.page_last_k[p] < 0 || j.rd_idx <= j.page_last_k[p])
+              fail($sformatf("job %0d page %0d freed before its last bin", j.id, pk_free_page));
+            due = j.last_rd[p];
+            if (cycle != due)
+              fail($sformatf("job %0d page %0d freed %0d cycles after its last read, expected 0", j.id, pk_free_page,
+                             cycle - due));
             j.freed[p] = 1'b1;
             j.n_freed++;
             free_pages.push_back(int'(pk_free_page));

@@ -20,6 +20,7 @@ module tb_rxfft;
   localparam real BOUND_SIGMA = 6.0;  // per-value error bound in predicted standard deviations
   localparam real BOUND_FLOOR = 0.5;
   localparam real BOUND_REL = 1.0e-4;
+  localparam int unsigned RET_DELAY_MAX = 3;  // cycles a return may wait for the scheduler
 
   typedef enum {
     K_SYMBOL,
@@ -50,11 +51,35 @@ module tb_rxfft;
     int      n_reads;
     int      n_writes;
     bit      written[N];
+    bit      returned[PAGES_PER_SYM];
+    int      n_returns;
     int      out_re[N];
     int      out_im[N];
     bit      sat_out;
     real     snr;
   endclass
+
+  // Bins the packer sends, in order from position 0: subcarriers of a symbol, bins -419 to 419
+  // (format 4: -69 to 69) of a PRACH sequence
+  function automatic int sent_bins(input rx_case c);
+    if (c.kind == K_LOST) return 0;
+    if (c.kind == K_PRACH) return (c.job.n_rb[2:0] == 3'd4) ? 139 : 839;
+    return 12 * int'(c.job.n_rb);
+  endfunction
+
+  function automatic int page_total(input rx_case c);
+    return (c.kind == K_LOST) ? 0 : (c.kind == K_PRACH) ? PRACH_PAGES : PAGES_PER_SYM;
+  endfunction
+
+  function automatic int kept_pages(input rx_case c);
+    return (sent_bins(c) + PAGE_WORDS - 1) / PAGE_WORDS;
+  endfunction
+
+  // IFFT-order bin index of a position: (i - 6N) mod 2048 for symbols, 2 ((i - H) mod 1024) for PRACH
+  function automatic int bin_at(input rx_case c, input int position);
+    if (c.kind == K_PRACH) return 2 * ((position - (sent_bins(c) - 1) / 2 + PRACH_N) % PRACH_N);
+    return (position - 6 * int'(c.job.n_rb) + N) % N;
+  endfunction
 
   // DUT AND POOL
   logic                                       clk;
@@ -67,6 +92,9 @@ module tb_rxfft;
   logic                                       done_ready;
   logic                                       busy;
   rx_evt_t                                    evt;
+  logic                                       ret_valid;
+  logic                                       ret_ready;
+  logic    [          RX_PAGE_W-1:0]                ret_page;
   logic    [RX_POOL_PORTS-1:0]                pool_we;
   logic    [RX_POOL_PORTS-1:0][RX_PAGE_W-1:0] pool_wr_page;
   logic    [RX_POOL_PORTS-1:0][          7:0] pool_wr_addr;
@@ -106,6 +134,9 @@ module tb_rxfft;
       .o_done_valid(done_valid),
       .o_done      (done),
       .i_done_ready(done_ready),
+      .o_ret_valid (ret_valid),
+      .o_ret_page  (ret_page),
+      .i_ret_ready (ret_ready),
       .o_busy      (busy),
       .o_evt       (evt)
   );
@@ -305,6 +336,7 @@ module tb_rxfft;
     int m = 1 << (bits / 2);
     c = new_case($sformatf("%0s %0d RB %.0f dBFS", (bits == 0) ? "gauss" : (bits == 2) ? "QPSK" :
                            (bits == 4) ? "16QAM" : "64QAM", n_rb, dbfs), K_SYMBOL, shift);
+    c.job.n_rb = RB_W'(n_rb);
     for (int k = 0; k < N; k++) begin
       xr[k] = 0.0;
       xi[k] = 0.0;
@@ -371,9 +403,13 @@ module tb_rxfft;
     return c;
   endfunction
 
+  // RB counts of the carrier bandwidths
+  int rb_counts[6] = '{6, 15, 25, 50, 75, 100};
+
   function automatic rx_case noise_case(input kind_e kind, input int amp, input logic [10:0] shift);
     rx_case c = new_case($sformatf("%0s noise %0d", (kind == K_PRACH) ? "PRACH" : "symbol", amp),
                          kind, shift);
+    if (kind == K_SYMBOL) c.job.n_rb = RB_W'(rb_counts[rand_range(0, 5)]);
     for (int n = 0; n < ((kind == K_PRACH) ? PRACH_N : N); n++) begin
       c.re[n] = rand_range(-amp, amp);
       c.im[n] = rand_range(-amp, amp);
@@ -393,6 +429,7 @@ module tb_rxfft;
                                           input logic [10:0] shift);
     rx_case c = new_case($sformatf("%0s impulse at %0d", (kind == K_PRACH) ? "PRACH" : "symbol", at),
                          kind, shift);
+    if (kind == K_SYMBOL) c.job.n_rb = RB_W'(rb_counts[rand_range(0, 5)]);
     c.re[at] = rand_range(-range_v, range_v);
     c.im[at] = rand_range(-range_v, range_v);
     c.exact = 1'b1;
@@ -536,6 +573,9 @@ module tb_rxfft;
       end
       accepted_q.delete();
       read_q.delete();
+      ret_valid_q = 1'b0;
+      ret_taken_q = 1'b0;
+      if (ret_valid) fail($sformatf("return offered in reset, cycle %0d", cycle));
       last_fft = null;
       pops = 0;
       accepts = 0;
@@ -547,13 +587,64 @@ module tb_rxfft;
     end
   end
 
+  // Pages the unit has not returned go back to the writer
   function automatic void release_pages(input rx_case c);
-    if (c.kind == K_LOST) return;
-    for (int k = 0; k < ((c.kind == K_PRACH) ? PRACH_PAGES : PAGES_PER_SYM); k++) begin
+    for (int k = 0; k < page_total(c); k++) begin
+      if (c.returned[k]) continue;
       page_owner[c.job.pages[k]] = -1;
       free_pages.push_back(int'(c.job.pages[k]));
     end
   endfunction
+
+  // RETURN TAKER
+  // Takes each return after a random wait, well below the 256 cycles to the next one
+  int     ret_wait;
+  longint ret_since;
+  int     ret_count;
+
+  task automatic return_taker();
+    forever begin
+      @(posedge clk);
+      if (ret_valid && ret_ready) ret_wait = -1;
+      if (ret_valid && ret_wait < 0) ret_wait = rand_range(0, RET_DELAY_MAX);
+      ret_ready <= ret_valid && ret_wait == 0 ? 1'b1 : (ret_wait <= 0 && rand_range(0, 1) == 1);
+      if (ret_wait > 0) ret_wait--;
+    end
+  endtask
+
+  // A return must be a page the packer does not read, taken back once, after its last read
+  task automatic check_return();
+    int     page = int'(ret_page);
+    int     slot = -1;
+    rx_case c;
+    longint expect_at;
+    if (page >= RX_N_PAGE || page_owner[page] < 0) begin
+      fail($sformatf("return of page %0d, which no job owns, cycle %0d", page, cycle));
+      return;
+    end
+    c = cases[page_owner[page]];
+    for (int k = 0; k < page_total(c); k++) if (c.job.pages[k] == ret_page) slot = k;
+    if (!c.accepted || c.retired || c.kind == K_LOST || slot < 0) begin
+      fail($sformatf("%0s: return of page %0d while the job is not inside, cycle %0d", c.name, page, cycle));
+      return;
+    end
+    expect_at = c.accept_cycle + 1 + PAGE_WORDS * (slot + 1);
+    if (slot < kept_pages(c))
+      fail($sformatf("%0s: page slot %0d returned, the packer reads it", c.name, slot));
+    if (c.returned[slot]) fail($sformatf("%0s: page slot %0d returned twice", c.name, slot));
+    if (ret_since != expect_at)
+      fail($sformatf("%0s: return of page slot %0d offered in cycle %0d, expected %0d", c.name, slot, ret_since,
+                     expect_at));
+    c.returned[slot] = 1'b1;
+    c.n_returns++;
+    ret_count++;
+    page_owner[page] = -1;
+    free_pages.push_back(page);
+  endtask
+
+  bit                   ret_valid_q;
+  bit                   ret_taken_q;
+  logic [RX_PAGE_W-1:0] ret_page_q;
 
   task automatic monitor_cycle();
     longint in_unit;
@@ -623,6 +714,16 @@ module tb_rxfft;
       end
     end
 
+    // Returns, held until taken
+    if (ret_valid && !ret_valid_q) ret_since = cycle;
+    if (ret_valid_q && !ret_taken_q && (!ret_valid || ret_page != ret_page_q))
+      fail($sformatf("return of page %0d withdrawn before it was taken, cycle %0d", ret_page_q, cycle));
+    if (ret_valid && ret_ready) check_return();
+    ret_valid_q = ret_valid;
+    ret_taken_q = ret_valid && ret_ready;
+    ret_page_q  = ret_page;
+    if (ret_valid && ret_ready) ret_valid_q = 1'b0;
+
     // Writes into the job's own pages after its reads
     if (fft_we) check_write();
 
@@ -664,10 +765,15 @@ module tb_rxfft;
       fail($sformatf("%0s: write of page %0d while not inside, cycle %0d", c.name, page, cycle));
       return;
     end
-    for (int k = 0; k < ((c.kind == K_PRACH) ? PRACH_PAGES : PAGES_PER_SYM); k++)
+    for (int k = 0; k < page_total(c); k++)
       if (c.job.pages[k] == pool_wr_page[RX_POOL_PORT_FFT]) slot = k;
     position = slot * PAGE_WORDS + int'(pool_wr_addr[RX_POOL_PORT_FFT]);
-    bin_k = (c.kind == K_PRACH) ? 2 * position : position;
+    if (position >= sent_bins(c)) begin
+      fail($sformatf("%0s: write of position %0d, the packer sends %0d bins, cycle %0d", c.name, position,
+                     sent_bins(c), cycle));
+      return;
+    end
+    bin_k = bin_at(c, position);
     if (c.n_reads != ((c.kind == K_PRACH) ? PRACH_N : N))
       fail($sformatf("%0s: write of page %0d before the last read, cycle %0d", c.name, page, cycle));
     if (c.written[bin_k]) fail($sformatf("%0s: bin %0d written twice", c.name, bin_k));
@@ -709,7 +815,7 @@ module tb_rxfft;
 
   task automatic retire(input rx_case c);
     rx_job_t expect_job = c.job;
-    int      expect_writes = (c.kind == K_LOST) ? 0 : (c.kind == K_PRACH) ? PRACH_N : N;
+    int      expect_writes = sent_bins(c);
     c.retired = 1'b1;
     retired_count++;
     expect_job.sat = done.sat;
@@ -717,6 +823,9 @@ module tb_rxfft;
     c.sat_out = done.sat;
     if (c.n_writes != expect_writes)
       fail($sformatf("%0s: %0d bins written, expected %0d", c.name, c.n_writes, expect_writes));
+    if (c.n_returns != page_total(c) - kept_pages(c))
+      fail($sformatf("%0s: %0d pages returned, expected %0d", c.name, c.n_returns,
+                     page_total(c) - kept_pages(c)));
     if (c.kind != K_LOST && !c.expect_sat) begin
       if (c.exact) check_exact(c);
       else check_values(c);
@@ -747,10 +856,11 @@ module tb_rxfft;
       end
     endcase
     // Bin k is v exp(-j 2 pi k at / N), a whole number of quarter turns, then the stage rounding
-    for (int k = 0; k < N; k += (c.kind == K_PRACH) ? 2 : 1) begin
+    for (int k = 0; k < N; k++) begin
       int  turns = (k * (at / 512)) % 4;
       longint tr = (turns == 0) ? vr : (turns == 1) ? vi : (turns == 2) ? -vr : -vi;
       longint ti = (turns == 0) ? vi : (turns == 1) ? -vr : (turns == 2) ? -vi : vr;
+      if (!c.written[k]) continue;
       if (c.out_re[k] != impulse_path(int'(tr), c.job.fft_shift) ||
           c.out_im[k] != impulse_path(int'(ti), c.job.fft_shift))
         bad++;
@@ -769,13 +879,13 @@ module tb_rxfft;
     real max_sigma = 0.0;
     real sigma = noise_sigma(c.job.fft_shift, c.kind == K_PRACH);
     int  over = 0;
-    int  step = (c.kind == K_PRACH) ? 2 : 1;
     reference(c, xr, xi);
-    for (int k = 0; k < N; k += step) begin
+    for (int k = 0; k < N; k++) begin
       real er = c.out_re[k] - xr[k];
       real ei = c.out_im[k] - xi[k];
       real mag = $sqrt(xr[k] * xr[k] + xi[k] * xi[k]);
       real bound = BOUND_FLOOR + BOUND_SIGMA * sigma + BOUND_REL * mag;
+      if (!c.written[k]) continue;
       sig += xr[k] * xr[k] + xi[k] * xi[k];
       err += er * er + ei * ei;
       if (er < 0) er = -er;
@@ -790,7 +900,7 @@ module tb_rxfft;
     if (max_sigma > err_max_seen) err_max_seen = max_sigma;
     if (max_err > err_lsb_seen) err_lsb_seen = max_err;
     $display("CASE %0s shift %03h  out rms %6.4f  SNR %6.2f dB  max err %5.2f LSB (%4.2f sigma of %5.3f)",
-             pad(c.name), c.job.fft_shift, $sqrt(sig / (N / step)) / FULL, c.snr, max_err, max_sigma,
+             pad(c.name), c.job.fft_shift, $sqrt(sig / c.n_writes) / FULL, c.snr, max_err, max_sigma,
              sigma);
     if (over != 0) fail($sformatf("%0s: %0d values beyond the error bound", c.name, over));
     if (c.snr < c.min_snr) fail($sformatf("%0s: SNR %.2f dB below %.1f dB", c.name, c.snr, c.min_snr));
@@ -1041,6 +1151,9 @@ module tb_rxfft;
     job_valid = 1'b0;
     job = 'x;
     done_ready = 1'b0;
+    ret_ready = 1'b0;
+    ret_wait = -1;
+    ret_count = 0;
     drive_write_idle();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1051,6 +1164,7 @@ module tb_rxfft;
       writer();
       driver();
       consumer();
+      return_taker();
       if (resets) run_resets();
     join_none
     fork
@@ -1069,7 +1183,9 @@ module tb_rxfft;
     $display("%0s: %0d jobs, %0d dropped, %0d cycles, lowest SNR %.2f dB, largest error %.2f LSB (%.2f sigma), %0s",
              test_name, cases.size(), dropped_count(), cycle, snr_min_seen, err_lsb_seen, err_max_seen,
              $sformatf("sat cycles %0d", sat_at.size()));
-    $display("%0d back-to-back starts, %0d cycles with a full queue", b2b_starts, full_cycles);
+    $display("%0d back-to-back starts, %0d cycles with a full queue, %0d pages returned", b2b_starts, full_cycles,
+             ret_count);
+    if (ret_count == 0 && !resets) fail("no page returned");
     if (need_b2b && b2b_starts == 0) fail("no job started right after the previous one's last slot");
     if (need_full && full_cycles == 0) fail("the retire queue never filled");
     if (resets && dropped_count() == 0) fail("no job was cut by a reset");

@@ -60,6 +60,9 @@ module tb_rxwin;
   rx_job_t                               fft_job;
   logic                                  free_valid;
   logic [RX_PAGE_W-1:0]                  free_page;
+  logic                                  fft_ret_valid;
+  logic [RX_PAGE_W-1:0]                  fft_ret_page;
+  logic                                  fft_ret_ready;
   logic [RX_PAGE_W:0]                    free_cnt;
   logic [RX_PAGE_W:0]                    free_min;
   logic [$clog2(RX_SYM_QUEUE+1)-1:0]     sym_room;
@@ -126,6 +129,9 @@ module tb_rxwin;
       .i_prach_take      (prach_take),
       .o_page_ready      (page_ready),
       .o_page            (page),
+      .i_fft_ret_valid   (fft_ret_valid),
+      .i_fft_ret_page    (fft_ret_page),
+      .o_fft_ret_ready   (fft_ret_ready),
       .i_win_ret_valid   (win_ret_valid),
       .i_win_ret_page    (win_ret_page),
       .o_win_ret_ready   (win_ret_ready),
@@ -190,6 +196,9 @@ module tb_rxwin;
       .i_done_valid      (done_valid),
       .i_done_ready      (1'b1),
       .i_done_job        (done_job),
+      .i_fft_ret_valid   (fft_ret_valid),
+      .i_fft_ret_ready   (fft_ret_ready),
+      .i_fft_ret_page    (fft_ret_page),
       .i_win_ret_valid   (win_ret_valid),
       .i_win_ret_ready   (win_ret_ready),
       .i_win_ret_page    (win_ret_page),
@@ -546,10 +555,12 @@ module tb_rxwin;
 
   // FFT AND PACKER MODEL
   // The FFT stage takes one job at a time and reads its pages through the
-  // FFT port, checking every sample, then writes the inverted samples back
-  // through the same port while it reads the next job. The packer then reads
-  // them through the window port and frees each page free_delay cycles after
-  // its last read, as the bin packer does.
+  // FFT port, checking every sample, and returns each page the packer does
+  // not read after its last read. It then writes the inverted samples of
+  // positions 0 up to the job's bin count back through the same port while
+  // it reads the next job. The packer reads them through the window port and
+  // frees each page free_delay cycles after its last read, as the bin packer
+  // does.
   typedef struct {
     longint               due;
     logic [RX_PAGE_W-1:0] page;
@@ -559,6 +570,8 @@ module tb_rxwin;
     rx_job_t job;
     int      key;
     int      samples;
+    int      bin_count;  // bins the packer sends: 12 N, or 839 (format 4: 139) for PRACH
+    int      keep;  // pages holding them
   } model_job_t;
 
   bit         fft_hold;
@@ -583,6 +596,8 @@ module tb_rxwin;
   int         pack_received;
   int         pack_bad;
   free_t      free_q[$];
+  logic [RX_PAGE_W-1:0] fft_ret_q[$];
+  int         fft_returns;
   int         model_pages;  // pages the model holds: taken from the scheduler, not yet freed
   int         jobs_good;
   int         jobs_lost;
@@ -652,6 +667,10 @@ module tb_rxwin;
         mj.samples = 0;
       end
     end
+    if (mj.samples == 0) mj.bin_count = 0;
+    else if (job.prach) mj.bin_count = (job.n_rb[2:0] == 3'd4) ? 139 : 839;
+    else mj.bin_count = 12 * int'(job.n_rb);
+    mj.keep = (mj.bin_count + PAGE_WORDS - 1) / PAGE_WORDS;
     model_pages += page_count(job);
   endtask
 
@@ -663,6 +682,9 @@ module tb_rxwin;
       wr_queue.delete();
       pack_queue.delete();
       free_q.delete();
+      fft_ret_q.delete();
+      fft_ret_valid <= 1'b0;
+      fft_returns = 0;
       sym_waiting.delete();
       model_pages = 0;
       prach_waiting = 0;
@@ -764,6 +786,8 @@ module tb_rxwin;
           fft_rd_en <= 1'b1;
           fft_rd_page <= rd_job.job.pages[rd_issued/PAGE_WORDS];
           fft_rd_addr <= 8'(rd_issued % PAGE_WORDS);
+          if (rd_issued % PAGE_WORDS == PAGE_WORDS - 1 && rd_issued / PAGE_WORDS >= rd_job.keep)
+            fft_ret_q.push_back(rd_job.job.pages[rd_issued/PAGE_WORDS]);
           rd_issued++;
           rd_gap = read_gap;
         end else begin
@@ -801,11 +825,11 @@ module tb_rxwin;
         pack_bad = 0;
         pack_active = 1'b1;
       end
-      if (pack_active && pack_issued < pack_job.samples) begin
+      if (pack_active && pack_issued < pack_job.bin_count) begin
         pack_rd_en <= 1'b1;
         pack_rd_page <= pack_job.job.pages[pack_issued/PAGE_WORDS];
         pack_rd_addr <= 8'(pack_issued % PAGE_WORDS);
-        if (pack_issued % PAGE_WORDS == PAGE_WORDS - 1) begin
+        if (pack_issued % PAGE_WORDS == PAGE_WORDS - 1 || pack_issued == pack_job.bin_count - 1) begin
           free_t f;
           f.due  = cycle + free_delay;
           f.page = pack_job.job.pages[pack_issued/PAGE_WORDS];
@@ -814,17 +838,17 @@ module tb_rxwin;
         pack_issued++;
       end
       if (pool_rd_valid[RX_POOL_PORT_WIN]) begin
-        if (!pack_active || pack_received >= pack_job.samples) begin
+        if (!pack_active || pack_received >= pack_job.bin_count) begin
           fail("window port read data with no read in flight");
         end else begin
           if (pool_rd_data[RX_POOL_PORT_WIN] !== ~expected_word(pack_job, pack_received)) pack_bad++;
           pack_received++;
         end
       end
-      if (pack_active && pack_received == pack_job.samples) begin
+      if (pack_active && pack_received == pack_job.bin_count) begin
         pack_active = 1'b0;
         if (pack_bad != 0)
-          fail($sformatf("job %06h: %0d of %0d written-back samples wrong", pack_job.key, pack_bad, pack_job.samples));
+          fail($sformatf("job %06h: %0d of %0d written-back samples wrong", pack_job.key, pack_bad, pack_job.bin_count));
       end
 
       // FFT stage: inverted samples written back, then the job goes to the packer
@@ -835,7 +859,7 @@ module tb_rxwin;
         wr_active = 1'b1;
       end
       if (wr_active) begin
-        if (wr_k < wr_job.samples) begin
+        if (wr_k < wr_job.bin_count) begin
           fft_wr_en <= 1'b1;
           fft_wr_page <= wr_job.job.pages[wr_k/PAGE_WORDS];
           fft_wr_addr <= 8'(wr_k % PAGE_WORDS);
@@ -846,6 +870,19 @@ module tb_rxwin;
           done_valid <= 1'b1;
           done_job <= wr_job.job;
           pack_queue.push_back(wr_job);
+        end
+      end
+
+      // FFT returns, held until taken
+      if (fft_ret_valid && fft_ret_ready) begin
+        fft_returns++;
+        model_pages--;
+      end
+      if (!fft_ret_valid || fft_ret_ready) begin
+        fft_ret_valid <= 1'b0;
+        if (fft_ret_q.size() != 0) begin
+          fft_ret_valid <= 1'b1;
+          fft_ret_page <= fft_ret_q.pop_front();
         end
       end
 
@@ -1372,9 +1409,10 @@ module tb_rxwin;
     endcase
     $display("%0s: %0d cycles, %0d records, %0d good jobs, %0d lost, %0d PRACH jobs, %0d captures returned",
              test_name, cycle, rec_count, jobs_good, jobs_lost, jobs_prach, cap_returned);
-    $display("%0s: fewest free pages %0d of %0d, high-water %0d", test_name, free_min, RX_N_PAGE,
-             RX_N_PAGE - free_min);
+    $display("%0s: fewest free pages %0d of %0d, high-water %0d, %0d pages returned by the FFT", test_name, free_min,
+             RX_N_PAGE, RX_N_PAGE - free_min, fft_returns);
     if (jobs_good == 0) fail("no job checked");
+    if (fft_returns == 0) fail("no page returned by the FFT");
     if (test_name != "exhaust" && !stall_test && jobs_lost != 0)
       fail($sformatf("%0d windows lost with pages to spare", jobs_lost));
     if (!stall_test && refused_records != 0)
