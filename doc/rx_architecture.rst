@@ -56,6 +56,7 @@ tba_rxwin          tba_rxsched           ``rx_job_t`` per stream and symbol, los
 tba_rxsched        tba_rxwin             one page per take
 tba_rxsched        tba_rxfft             ``rx_job_t``, valid and ready
 tba_rxfft          tba_rxpack            finished ``rx_job_t`` in start order
+tba_rxfft          tba_rxsched           page return, valid and ready
 tba_rxpack         tba_rxsched           page free, one per cycle
 tba_rxpack         tba_rxdma             ``rx_blk_t`` per antenna block, then its 128-bit beats
 tba_rx_timer       tba_prach_occ         ``adc_tick_t``, from which and the frame bank it issues ``prach_rec_t``
@@ -68,7 +69,9 @@ page, the page list of the job being filled, and the return of every page of
 a dropped window or capture.
 
 The pool has two ports. Port 0 belongs to the FFT unit, which reads a job's
-window and writes its bins back into the same pages. Port 1 takes the window
+window, gives back each page that the packer does not read once its samples
+are read, and writes the bins the packer sends into the job's first pages in
+sending order. Port 1 takes the window
 writes (and later the PRACH captures) and the packer's reads. A page is one
 macro, and no two ports ever meet on one page in a cycle, because a page is
 owned by exactly one stage of the chain at a time.

@@ -105,7 +105,8 @@ Testbench             Reference and cases
 ``tb_ddc``            double-precision model of the down-conversion with a per-sample bound
 ``tb_rxwin``          windows and pages read back through the pool, lost windows, refused
                       symbols, flush, reset
-``tb_rxfft``          double-precision FFT, exact cases, back-to-back jobs, PRACH even bins
+``tb_rxfft``          double-precision FFT, exact cases, back-to-back jobs, packed bins
+                      and page returns at 6 to 100 RBs and every PRACH format
 ``tb_rxdma``          reference memory image of every slot with a DDR slave model
 ``tb_prach``,         double-precision PRACH model per format, occasion list from the
 ``tb_prach_occ``      rules, skipped occasions, exhaustion, refused repetitions

@@ -54,26 +54,30 @@ takes a record only after the last beat of the previous block.
 Packer
 ~~~~~~
 
-A job is taken when the previous one has issued its last read and freed its
-pages, and its record has been taken. The record is loaded at the take with
-the beat count: 3N uncompressed, (7N + 3) / 4 compressed, 210 or 35 for a
-PRACH job, 0 for a lost one.
+A job is taken when the previous one has issued its last read and its record
+has been taken. The record is loaded at the take with the beat count: 3N
+uncompressed, (7N + 3) / 4 compressed, 210 or 35 for a PRACH job, 0 for a
+lost one.
 
-One 11-bit position counter covers both runs of a job. A symbol job starts at
-2048 - 6N and wraps at 2047 to 0, so it reads bins 2048 - 6N to 2047 and then
-0 to 6N - 1. A PRACH job starts at 605 (format 4: 955) and clears bit 10 on
-each step, so it wraps at 1023 and ends at 419 (69). Page list entry
-pos[10:8] and word pos[7:0] address the pool. The last-bin and compressed
-flags of each read ride in a shift register of POOL_RD_LAT stages to meet
-the data, and an assertion checks that the shift register and
+The FFT unit leaves the bins that the packer sends at positions 0 upwards of
+the job's first pages, in sending order (see the forward FFT), and gives the
+job's other pages back itself. The packer therefore reads positions 0 to
+12N - 1 of a symbol job and 0 to 838 (format 4: 138) of a PRACH job with one
+11-bit position counter that starts at 0 and never wraps. Page list entry
+pos[10:8] and word pos[7:0] address the pool, so a job reads
+(12N + 255) / 256 pages (839 bins take four, 139 take one). The last-bin and
+compressed flags of each read ride in a shift register of POOL_RD_LAT stages
+to meet the data, and an assertion checks that the shift register and
 ``i_rd_valid`` agree.
 
-Each page list entry has a free request bit. It is set when a read ends the
-entry's words (word 255) or is the job's last, and the last read also sets it
-for every entry not yet freed (four entries for PRACH). One request leaves
-per cycle, lowest entry first, from the cycle after it is set. A wanted page
-is therefore freed one cycle after its last read reaches the pool, and the
-pages without a wanted bin follow within eight cycles of the job's last read.
+Pages are read in order, so a page is freed after its last word: the read of
+word 255 or the job's last read registers the free, and ``o_free_valid``
+names the page in the same cycle as that read's request on the pool port.
+Two frees are at least four cycles apart (43 RBs end four bins into their
+third page), and the packer never frees a page that the FFT unit has
+returned. Assertions check that each page
+of a job is freed once, that a read names one of the job's packed pages, and
+that every packed page of a job is freed before the next job is taken.
 
 The pool read port has no back-pressure, so a read is issued only when the
 write FIFO (32 beats) is sure to have room for every beat it completes. A

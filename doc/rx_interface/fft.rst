@@ -2,8 +2,9 @@ Forward FFT (tba_rxfft)
 -----------------------
 
 ``tba_rxfft`` computes the forward 2048-point FFT of each uplink window and
-of each PRACH sequence and writes the bins back into the job's own pool
-pages. It reads the samples through pool port RX_POOL_PORT_FFT, turns each
+of each PRACH sequence and writes the bins that the packer sends back into
+the job's first pool pages, in the packer's order. The job's other pages go
+back to the allocator as soon as their samples are read. It reads the samples through pool port RX_POOL_PORT_FFT, turns each
 one by the half-subcarrier rotation, conjugates it and feeds an instance of
 the downlink IFFT ``tba_fft``. The IFFT's output is conjugated again and
 written through the same port. The conjugate of the IFFT of the conjugate is
@@ -34,12 +35,15 @@ Port                Dir   Type             Meaning
 ``o_done_valid``    out   1                a job is finished
 ``o_done``          out   rx_job_t         the job record as taken, with ``sat`` updated
 ``i_done_ready``    in    1                the consumer takes the finished job
+``o_ret_valid``     out   1                a page goes back in ``o_ret_page``, held until taken
+``o_ret_page``      out   7                the returned page
+``i_ret_ready``     in    1                the scheduler takes the return
 ``o_busy``          out   1                a job is inside the unit
 ``o_evt``           out   rx_evt_t         ``sat_fft`` only
 ==================  ====  ===============  ==============================================================
 
-Every output is a register, and ``o_job_ready``, ``o_rd_en``, ``o_wr_en``
-and ``o_done_valid`` are also gated by ``i_rst_n``.
+Every output is a register, and ``o_job_ready``, ``o_rd_en``, ``o_wr_en``,
+``o_done_valid`` and ``o_ret_valid`` are also gated by ``i_rst_n``.
 
 Jobs
 ~~~~
@@ -51,18 +55,37 @@ cycles of its current job. ``o_job_ready`` follows exactly that rule, so a
 job offered in time starts its reads in the cycle after the previous job's
 last sample, and symbol jobs run back to back at one sample per cycle.
 
-- A symbol job (``prach`` = 0, ``lost`` = 0) reads sample n (0 to 2047) from
-  page ``pages[n / 256]``, word ``n mod 256``, in natural order, one read per
-  cycle. Bin k is written to page ``pages[k / 256]``, word ``k mod 256``.
+- A symbol job (``prach`` = 0, ``lost`` = 0) of N RBs reads sample n (0 to
+  2047) from page ``pages[n / 256]``, word ``n mod 256``, in natural order,
+  one read per cycle. Only the bins of its 12N subcarriers are written:
+  subcarrier i (0 to 12N - 1) is bin (i - 6N) mod 2048 and goes to page
+  ``pages[i / 256]``, word ``i mod 256``. The job keeps (12N + 255) / 256
+  pages (five at 100 RBs, one at 6 RBs).
 - A PRACH job (``prach`` = 1) reads its 1,024 samples from ``pages[0]`` to
   ``pages[3]`` in the same way and then feeds 1,024 zeros without reading.
-  Only the even bins 2m are written, bin 2m to page ``pages[m / 256]``, word
-  ``m mod 256``. The odd bins are not written, and ``pages[4]`` to
-  ``pages[7]`` are never used.
+  Bin 2m of the IFFT is bin m of the sequence's 1024-point DFT. Only bins
+  m = -419 to 419 (format 4: -69 to 69) are written, in the packer's order:
+  position i = (m + 419) mod 1024 (format 4: m + 69) goes to page
+  ``pages[i / 256]``, word ``i mod 256``. Formats 0 to 3 keep their four
+  pages and format 4 keeps one. ``pages[4]`` to ``pages[7]`` are never used.
 - A lost job (``lost`` = 1) makes no read or write. It takes a place in the
   queue and leaves in its turn. Taking it costs the read issue one cycle, so
   the next FFT job starts one cycle later.
 
+Every page that a job does not keep is returned on ``o_ret_valid`` in the
+cycle after its last read request, so page p of a job goes back in cycle
+r + 256 p + 256 (at 100 RBs pages 5, 6 and 7 at r + 1,536, r + 1,792 and
+r + 2,048). The return holds until ``i_ret_ready``. Returns are at least 256
+cycles apart, and the unit asserts that a return never meets a waiting one,
+so the scheduler must take each return within 256 cycles. ``o_done`` still
+carries all eight page fields, and the packer reads only the kept ones.
+
+The IFFT writes bin k through a virtual page ``k / 256``, word ``k mod 256``.
+The unit turns it into the position by one 11-bit add of the job's offset
+(6N, or 419 or 69 on the even bins' index m), keeps the write when the
+position is below the bin count, and takes the page from the job's list by
+the position's top three bits. The offset of each retire queue entry is
+loaded with the job, so the translation needs no search.
 ``o_done`` is the record as it was taken, except that ``sat`` is set when the
 record came with it set or when a value of the job saturated (see below).
 ``o_done`` holds while ``o_done_valid`` waits for ``i_done_ready``.
@@ -73,7 +96,10 @@ The bins of a job overwrite its own samples. Its first write comes 2,104
 cycles after its first read, at least 57 cycles after its last read, so no
 page is written before the job has read it. Writes of one job never touch
 the pages of a job that is still reading, provided that the scheduler gives
-jobs in flight distinct pages. The unit asserts both rules.
+jobs in flight distinct pages. The unit asserts both rules, and also that a
+write names a kept page, that a returned page is a page of the reading job
+that it does not keep, that no page is returned twice and that no page is
+written after its return.
 
 Timing
 ~~~~~~
@@ -82,17 +108,18 @@ Cycle r is the cycle of a job's first read, which is the cycle after the one
 in which the job was taken. The IFFT writes its outputs in bit-reversed
 order, so output j (0 to 2047) carries bin ``bitrev11(j)``.
 
-=========================================  ===================================
-Event                                      Cycle
-=========================================  ===================================
-read of sample n                           r + n
-sample n at the IFFT input                 r + n + 11
-write of IFFT output j (symbol job)        r + 2104 + j
-last write of a symbol job (j = 2047)      r + 4151
-write of bin 2m of a PRACH job             r + 2104 + bitrev11(2m), from r + 2104 to r + 3127
-earliest ``o_done_valid``                  r + 4153
-earliest ``o_done_valid`` of a lost job    two cycles after it was taken
-=========================================  ===================================
+============================================  ================================================
+Event                                         Cycle
+============================================  ================================================
+read of sample n                              r + n
+sample n at the IFFT input                    r + n + 11
+return of page p that the job does not keep   r + 256 p + 256, held until taken
+write of IFFT output j (symbol job)           r + 2104 + j, when its bin is one of the 12N
+last possible write of a symbol job           r + 4151
+write of bin 2m of a PRACH job                r + 2104 + bitrev11(2m), when m is written
+earliest ``o_done_valid``                     r + 4153
+earliest ``o_done_valid`` of a lost job       two cycles after it was taken
+============================================  ================================================
 
 ``o_done_valid`` of a job rises in the cycle after the later of its earliest
 cycle and the handshake of the job before it.

@@ -20,8 +20,12 @@ A page is owned by one stage at a time, in this order:
 4. in the finished job that ``tba_rxpack`` reads through RX_POOL_PORT_WIN,
    until the packer frees it.
 
-A window that is dropped and every page held at a flush go back to the
-allocator from the stage that holds them. Because no two stages own one page,
+The FFT unit writes only the bins that the packer sends, at positions 0
+upwards of the job's first pages (see the forward FFT). Every other page of
+the job goes back to the allocator from stage 3 once its samples are read,
+and only the pages that hold bins reach stage 4. A window that is dropped and
+every page held at a flush go back to the allocator from the stage that holds
+them. Because no two stages own one page,
 no two ports meet on a page in a cycle.
 
 Pool (tba_pool)
@@ -149,6 +153,8 @@ Port                       Dir   Type         Meaning
 ``i_win_take``             in    1            the window unit takes ``o_page``
 ``i_prach_take``           in    1            the PRACH unit takes ``o_page``
 ``o_page_ready``           out   1            a page is offered in ``o_page``
+``i_fft_ret_*``            in    1, 7         page return of the FFT unit, valid and page
+``o_fft_ret_ready``        out   1            the return is taken
 ``i_win_ret_*``            in    1, 7         page return of the window unit, valid and page
 ``o_win_ret_ready``        out   1            the return is taken
 ``i_prach_ret_*``          in    1, 7         page return of the PRACH unit
@@ -185,10 +191,18 @@ unit's page ready is therefore ``o_page_ready`` and not ``i_win_take``, so
 that it never takes in a cycle in which the window unit takes. A free or
 return of a page that is not given out is dropped and asserted.
 
-Frees of the packer go straight to the allocator. Returns of the window unit,
-of the PRACH unit and of the scheduler's own flush drain share the
-allocator's second input, one per cycle, in that priority. A free in the
-same cycle holds every return back.
+Frees of the packer go straight to the allocator. Returns of the FFT unit,
+the window unit, the PRACH unit and the scheduler's own flush drain share the
+allocator's second input, one per cycle, in that priority, each with valid
+and ready and held until taken. A free in the same cycle holds every return
+back. The bounds are:
+
+- An FFT return waits at most one cycle, because packer frees are at least
+  four cycles apart. The FFT unit holds one return, and its next comes 256
+  cycles later at the earliest, so it never has to stop.
+- FFT returns cost the window unit at most one cycle in 256, far inside the
+  4,096 cycles after which a slot owing its return would drop a window.
+- The PRACH unit and the drain wait for the window unit, as before.
 
 Flush: from the cycle after ``i_flush`` rises, ``o_job_valid`` is low, the
 offered job and every queued job are dropped one after the other, and the
@@ -250,8 +264,15 @@ Assertions in the RTL check every rule that keeps a page in one place:
   goes back to the list only while it is given out.
 - ``tba_rxsched``: no take without a ready page, one take per cycle, the
   pages of a pushed job are given out, distinct and in no other queued job,
-  a unit never frees or returns a page of a queued job, a PRACH job goes out
-  only behind symbol jobs, and offered jobs and returns hold until taken.
+  a unit never frees or returns a page of a queued job (the FFT unit
+  included), a PRACH job goes out only behind symbol jobs, and offered jobs
+  and returns (the FFT unit's included) hold until taken.
+- ``tba_rxfft``: a return names a page of the job being read at or above its
+  kept pages, is made once, after the page's last read, and never while the
+  previous one waits. No write names a returned page or a page the packer
+  does not read.
+- ``tba_rxpack``: reads name the job's kept pages only, each is freed once,
+  and all are freed before the next job is taken.
 - ``tba_rxsched_fifo``: no push into a full queue, no pop of an empty one,
   and the head holds until it is popped.
 - ``tba_rxwin``: every page the unit holds sits in one place only (a part, a
@@ -268,7 +289,12 @@ stages above from the pool's ports and the job and page handshakes. It
 flags a page taken twice, freed or returned from the wrong stage, and any
 pool access that is not its stage's: window and capture writes need a page
 being filled, FFT reads and writes a page of the job in the FFT, and packer
-reads a page of a finished job. An access in the cycle its page leaves the
+reads a page of a finished job. When the FFT takes a job, the checker marks
+the pages past the kept ones, (12N + 255) / 256 for a symbol job and one or
+four for a PRACH job, which it computes itself. Only a marked page may go
+back from the FFT, the FFT may not write a marked page, and at the hand-over
+to the packer the kept pages move on while a marked page still in the FFT
+is an error. An access in the cycle its page leaves the
 stage is allowed, because the allocator cannot give the page out again
 before the access has reached the macro.
 
@@ -282,28 +308,32 @@ symbol, for these timings:
 - Both carriers aligned with the same CP, so the windows of all eight
   streams end within one 16-cycle period. Their jobs hold 64 pages.
 - Each job is taken by the FFT 5 cycles after its window's last sample, and
-  the next every 2,048 cycles. A PRACH job that started just before may hold
-  the FFT's input for up to 2,048 cycles more.
-- ``tba_rxfft`` reads a job from the cycle after it took it (r) and offers it
-  as done at r + 4,153 (the IFFT's 4,140 cycles from the first input to
-  done, with the unit's own stages).
+  the next every 2,048 cycles, so job s reads from r = 6 + 2,048 s. A PRACH
+  job that started just before may hold the FFT's input for up to 2,048
+  cycles more.
+- ``tba_rxfft`` returns page p of a job that it does not keep at r + 256 p +
+  256. A symbol job of 100 RBs keeps five pages and returns pages 5, 6 and 7
+  at r + 1,536, r + 1,792 and r + 2,048. A PRACH job of format 0 to 3 keeps
+  its four pages (839 bins), and one of format 4 keeps one. The job is done
+  at r + 4,153.
 - ``tba_rxpack`` takes a done job in the next cycle, reads one bin per cycle
-  in subcarrier order and frees each page after its last wanted bin, and
-  pages without a wanted bin after the job's last bin. At 100 RBs this frees
-  pages 5, 6, 7, 0 and 1 after 88, 344, 600, 856 and 1,112 bins and pages 2,
-  3 and 4 after 1,200 bins. The write channel may stop the packer for up to
-  2 us, 983 cycles, in each job.
+  in position order and frees each page after its last bin: after 256, 512,
+  768, 1,024 and 1,200 bins at 100 RBs, and after 256, 512, 768 and 839 bins
+  for PRACH. The write channel may stop the packer for up to 2 us, 983
+  cycles, in each job, which we place at the start of the job.
 - The next windows start g samples after the last ones end: g is the CP of
   the next symbol (144, 160 or 512), or 33 after FFT_ADV rose by 127 at a
   frame start. Each stream takes the page of part j at cycle
-  16 (g + 256 j - 16).
+  16 (g + 256 j - 16), and the eight takes of a part follow every second
+  cycle.
 - PRACH formats 2 and 3 on all eight streams: the eight first-repetition
   jobs (32 pages) are pushed just after the symbol jobs and wait behind all
   of them, while the second repetitions hold their first page (8 pages). A
   capture needs its second page 256 samples of 1.28 Msps, 98,304 cycles,
   after its start, long after the peak.
 
-With g = 33 and the packer stopped for 983 cycles the count runs as follows:
+With g = 33 and the packer stopped for 983 cycles in each job the count runs
+as follows:
 
 ==========  ============================================  =====
 Cycle       Event                                         Pages
@@ -311,44 +341,94 @@ Cycle       Event                                         Pages
 0           64 symbol pages, 32 PRACH pages, 8 pages of    104
             the second repetitions
 272         part 0 of the next windows, a page a stream   112
-4,368       part 1 of the next windows                     120
-5,231       first page of symbol job 0 freed               119
-6,343       last page of symbol job 0 freed                112
-8,464       part 2 of the next windows (job 1 freeing)     115
+1,542       pages 5, 6 and 7 of symbol job 0 returned,    109
+to 2,054    one every 256 cycles
+3,590       pages 5, 6 and 7 of symbol job 1 returned     106
+to 4,102
+4,368       part 1 of the next windows                     114
+5,399       page 0 of symbol job 0 freed                  113
+5,638       pages of job 2 returned, job 0 freed           107
+to 6,343
+8,464       part 2 of the next windows                     107
 ==========  ============================================  =====
 
-The first free comes at 6 + 4,153 + 1 + 983 + 88 = 5,231 cycles, after the
-second page of the next windows at 16 (33 + 240) = 4,368. Later parts meet a
-packer that frees eight pages every 2,048 cycles or so, so the count never
-comes back to 120.
+At cycle 4,368 job 0 and job 1 hold five pages each, job 2 is being read
+(its first return comes at 5,638), and jobs 3 to 7 hold all eight. The first
+free comes at 6 + 4,153 + 1 + 983 + 256 = 5,399 cycles, so the packer plays
+no part in the peak: without the write stop its first free comes at 4,416,
+still after the part 1 takes. Later parts meet an FFT that returns three
+pages and a packer that frees five every 2,048 cycles or so, so the count
+never comes back to 114.
 
-The other cases follow from the same count. A PRACH job in front of the
-symbol jobs delays them by 2,048 cycles, but its own four pages are free
-before the peak, and it leaves seven PRACH jobs waiting. The peaks, with the
+The other cases follow from the same count. The peaks, the same with the
 packer stopped for 983 cycles in each job and without:
 
-=====  ==================  ==================  ====================  ====================
-g      Symbols only        Symbols, a PRACH    Symbols and PRACH,    Symbols and PRACH,
-                           job in front        back-pressure         no back-pressure
-=====  ==================  ==================  ====================  ====================
-33     80 (79 without)     80                  120                   119
-144    76 (72 without)     80                  116                   116
-160    72                  80 (79 without)     116                   115
-512    64                  69 (64 without)     105                   104
-=====  ==================  ==================  ====================  ====================
+=====  ============  ===================  ==========================  ===================================
+g      Symbols only  Symbols, a PRACH     Symbols and eight PRACH     A PRACH job in front, seven
+                     job in front         jobs behind                 behind
+=====  ============  ===================  ==========================  ===================================
+33     74            81                   114                         117
+144    69            76                   109                         112
+160    69            76                   109                         112
+512    64            68                   104                         104
+=====  ============  ===================  ==========================  ===================================
 
-The worst case needs **120 pages**, so RX_N_PAGE = 112 is 8 pages short.
-Symbol traffic alone needs 80 and PRACH adds 40. The estimate of 112 is the
-case without write back-pressure, without a PRACH job in front of the symbol
-jobs and without a rise of FFT_ADV. The 120 pages are 983,040 bits, 65,536
-more than 112 pages.
+The case of the last column needs one stream's PRACH capture to end just
+before the symbol windows, while the FFT is idle, and the other seven just
+after. The first PRACH job then runs in front and delays every symbol job by
+2,048 cycles, so at cycle 4,368 job 0 has returned its three pages and job 1
+none. FFT_ADV moves the windows by up to 127 samples against the PRACH
+capture, so this alignment can be reached whenever the case of the fourth
+column can.
 
-The top-level test runs FDD with both carriers aligned at one FFT_ADV, normal
-CP, full load, write latency up to 2 us and no PRACH occasion. Every symbol then reaches 72 pages at 2,048 cycles (part 0
-of the next windows), and the count rises to at most 76 when part 1 starts
-before the packer has freed the first job. The test must therefore report a
-high-water mark of 72 to 76 pages, a POOL_STATUS fewest-free value of 36 to
-40 with 112 pages, and it fails above 76. Once PRACH runs, the bound is 120.
+With the FFT returns the worst case needs **117 pages**, or **114 pages**
+when no PRACH job runs in front of the symbol jobs. RX_N_PAGE = 112 is 5
+pages short, or 2. Symbol traffic alone needs 74 and leaves a margin of 38
+pages. Before the returns the count reached 120 at cycle 4,368 in both PRACH
+cases. The storage report puts the receive block at 1,088,788 bits with 112
+pages, so 113 pages (1,096,980 bits) fit the budget of 1,100,000 bits and 114
+(1,105,172 bits) do not. We therefore keep RX_N_PAGE = 112, because neither
+113 nor 114 closes the gap within the budget.
+
+We weighed these measures against the returns:
+
+- A page placement that keeps the bins in the job's last pages and returns
+  the first ones (pages 0, 1 and 2 at r + 256, r + 512 and r + 768) would
+  free job 2's page 0 ten cycles before the part 1 takes at g = 33, for a
+  need of 113 with PRACH behind. It is one cycle margin from 114 and breaks
+  the packer's simple order, so we did not take it.
+- A shorter page lead in ``tba_rx_pages`` does not help: at g = 33 the part
+  1 takes would move from 4,368 to 4,608 with a lead of one sample, still
+  before any free or return of job 2. The PRACH unit's lead of eight
+  samples does not matter, because the second repetitions write their first
+  page at the peak.
+- An order that starts no PRACH job in the last 264 samples of a window (a
+  running PRACH job and one waiting in the output register then both finish
+  their input before the windows end) removes the last column and brings the
+  need to 114. It needs a window-tail flag from ``tba_rxwin`` to the
+  scheduler. Putting PRACH jobs in front of symbol jobs instead raises every
+  case, because the symbol jobs then return their pages later.
+- Storage from other receive units: the flip-flops of the synthesized block
+  are 102,740 bits, of which the PRACH unit holds 46,891 (35,739 in its
+  decimation filter), the down-converter 15,606, the FFT unit 11,291 (9,672
+  in ``tba_fft``), the write master 10,556, the packer 7,023 (4,667 in its
+  write FIFO) and the scheduler 4,485 (1,714 in each job queue). Two more
+  pages need 5,172 bits from these units, five need 29,748.
+
+Top-level test
+^^^^^^^^^^^^^^
+
+The top-level test ``tb_rx_top:pool_high`` runs FDD with both carriers
+aligned at one FFT_ADV, normal CP, full load at 100 RBs, write latency up to
+2 us and no PRACH occasion. Every symbol then reaches its peak when part 0
+of the next windows is taken (g = 144 or 160): the 64 pages less the two
+pages that job 0 has returned by then, plus the eight part 0 pages, less job
+0's page 7 when its return at cycle 2,054 falls between the takes. Part 1
+comes after job 0 and job 1 have returned their spare pages and the packer
+has freed at least three pages of job 0, so it does not go higher. The test must
+therefore report a high-water mark of 69 or 70 pages, a POOL_STATUS
+fewest-free value of 42 or 43 with 112 pages, and it fails above 70. With
+PRACH formats 2 and 3 the bound is the worst case above.
 
 Verification
 ~~~~~~~~~~~~
@@ -360,10 +440,13 @@ checker. It drives the eight streams in a random fixed order within each
 per carrier and symbol from the symbol timing above, either at the symbol
 start or one symbol ahead. A testbench frame is one or two subframes. An FFT
 model takes one job at a time and reads its samples through the FFT port,
-checking every sample against the record's window start, then writes the
-inverted samples back through the same port while it reads the next job. A
-packer model reads them through the window port, checks them and frees each
-page after its last read. A PRACH model takes four pages when the window unit
+checking every sample against the record's window start, and returns every
+page past the job's (12N + 255) / 256 kept pages (one or four for PRACH)
+through the scheduler's FFT return after its last read. It then writes the
+inverted samples of positions 0 to the job's bin count back through the
+same port while it reads the next job. A packer model reads those positions
+through the window port, checks them and frees each page after its last
+read. A PRACH model takes four pages when the window unit
 does not take, writes a capture when the window unit does not write, and
 either pushes a PRACH job or returns the pages.
 
@@ -385,12 +468,12 @@ frees are held or the FFT stops.
 ===============  =============================================================  ==================
 Test             Case                                                           High-water (pages)
 ===============  =============================================================  ==================
-adv0             normal CP, FFT_ADV 0 on both carriers                          73
-adv127           FFT_ADV 127, records 17 samples ahead, FFT stalls              73
+adv0             normal CP, FFT_ADV 0 on both carriers                          69
+adv127           FFT_ADV 127, records 17 samples ahead, FFT stalls              69
 extended_cp      extended CP, FFT_ADV 64 and 5, records a symbol ahead          64
-two_carriers     CP types differ per carrier and subframe, FFT_ADV 0 and 127    68
-adv_change       FFT_ADV rising and falling by 127 at frame starts              72
-prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  81 to 82
+two_carriers     CP types differ per carrier and subframe, FFT_ADV 0 and 127    64 to 65
+adv_change       FFT_ADV rising and falling by 127 at frame starts              65
+prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  77
                  symbol pushes in the cycle the FFT port frees
 exhaust          frees held for four symbols: lost jobs with no pages, one      112
                  overrun per lost job, PRACH returns, none lost in the last
@@ -399,7 +482,7 @@ flush            flush with open windows, pages taken ahead, seven queued jobs  
                  and a job in the FFT, then a flush with the FFT ready and
                  idle, then a new lock; a PRACH return meets the window
                  returns
-reset            reset in mid-traffic, a frame start and a record in the first  72
+reset            reset in mid-traffic, a frame start and a record in the first  65
                  cycle after it, then a full frame
 stall            the FFT takes nothing for five symbols, then five jobs, then   112
                  all: whole records refused with four overruns each, one
