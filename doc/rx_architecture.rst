@@ -53,6 +53,7 @@ tba_adc            tba_ddc               ``adc_beat_t``, four antennas every fou
 tba_ddc            tba_rxwin             ``rx_beat_t``, each stream once every 16 cycles
 tba_rx_timer       tba_rxwin             ``rx_rec_t`` per carrier and received symbol, at its start in ADC time
 tba_rxwin          tba_rxsched           ``rx_job_t`` per stream and symbol, lost windows included
+tba_rxwin          tba_rxsched           window tail flag, no PRACH job starts while high
 tba_rxsched        tba_rxwin             one page per take
 tba_rxsched        tba_rxfft             ``rx_job_t``, valid and ready
 tba_rxfft          tba_rxpack            finished ``rx_job_t`` in start order

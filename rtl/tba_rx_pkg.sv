@@ -20,6 +20,7 @@ package tba_rx_pkg;
   localparam int unsigned RX_POOL_PORTS = 2;
   localparam int unsigned RX_POOL_PORT_FFT = 0;  // write: bins, read: FFT input
   localparam int unsigned RX_POOL_PORT_WIN = 1;  // write: windows and captures, read: packer
+  localparam int unsigned RX_PRACH_HOLD = 264;  // last window samples in which no PRACH job starts
 
   // JOB QUEUES
   localparam int unsigned RX_SYM_QUEUE = 16;

@@ -114,6 +114,7 @@ module tba_rx_top
   logic                                  prach_ret_valid;
   logic [RX_PAGE_W-1:0]                  prach_ret_page;
   logic                                  prach_ret_ready;
+  logic                                  sym_tail;
   logic                                  fft_ret_valid;
   logic [RX_PAGE_W-1:0]                  fft_ret_page;
   logic                                  fft_ret_ready;
@@ -285,6 +286,7 @@ module tba_rx_top
       .o_pool_wdata   (win_wr_data),
       .o_job_valid    (win_job_valid),
       .o_job          (win_job),
+      .o_sym_tail     (sym_tail),
       .o_busy         (win_busy),
       .o_evt          (evt[RX_SRC_WIN])
   );
@@ -342,6 +344,7 @@ module tba_rx_top
       .i_sym_job         (win_job),
       .i_prach_job_valid (prach_job_valid),
       .i_prach_job       (prach_job),
+      .i_sym_tail        (sym_tail),
       .o_job_valid       (fft_job_valid),
       .o_job             (fft_job),
       .i_job_ready       (fft_job_ready),

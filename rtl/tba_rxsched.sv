@@ -11,6 +11,8 @@ module tba_rxsched
     input  rx_job_t                                i_sym_job,
     input  logic                                   i_prach_job_valid,
     input  rx_job_t                                i_prach_job,
+    // a window is in its tail, no PRACH job starts
+    input  logic                                   i_sym_tail,
     // FFT
     output logic                                   o_job_valid,
     output rx_job_t                                o_job,
@@ -113,9 +115,12 @@ module tba_rxsched
   assign out_free = !out_valid_r || handed || drain_last;
 
   // A PRACH job goes out only when no symbol job is queued, including one
-  // still on its way from the register file to the queue's head.
+  // still on its way from the register file to the queue's head, and not in
+  // a window's tail, so that it never runs in front of a burst of symbol
+  // jobs. A flush drains it regardless.
   assign load_sym = out_free && sym_valid;
-  assign load_prach = out_free && !sym_valid && (sym_count == '0) && prach_valid;
+  assign load_prach = out_free && !sym_valid && (sym_count == '0) && prach_valid &&
+      (!i_sym_tail || drain_r);
   assign sym_pop = load_sym;
   assign prach_pop = load_prach;
   assign queues_empty = (sym_count == '0) && (prach_count == '0);
@@ -282,6 +287,14 @@ module tba_rxsched
       o_job
   ))))
   else $error("tba_rxsched: job withdrawn or changed before the FFT took it");
+
+  a_prach_not_in_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_prach |-> (!i_sym_tail || drain_r))
+  else $error("tba_rxsched: PRACH job issued in a window's tail");
+
+  c_prach_held_in_tail :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_free && !sym_valid && (sym_count == '0) && prach_valid && i_sym_tail);
 
   a_prach_behind_sym :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_prach |-> (sym_count == '0))

@@ -28,6 +28,7 @@ module tba_rxwin
     // finished windows
     output logic                                  o_job_valid,
     output rx_job_t                               o_job,
+    output logic                                  o_sym_tail,
     output logic                                  o_busy,
     output rx_evt_t                               o_evt
 );
@@ -236,6 +237,32 @@ module tba_rxwin
       .o_done_pages (done_pages),
       .o_busy       (pages_busy)
   );
+
+  // WINDOW TAILS
+  // A stream is in its tail from window sample NFFT - RX_PRACH_HOLD to its
+  // last one. No PRACH job may start then, because it would still hold the
+  // FFT's input when the symbol jobs arrive, and they would keep their pages
+  // 2,048 cycles longer.
+  logic [N_STREAM-1:0] tail_r;
+  logic                tail_any_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r     <= '0;
+      tail_any_r <= 1'b0;
+    end else begin
+      if (flush_r) begin
+        tail_r <= '0;
+      end else if (in_win && pos == NFFT_W'(NFFT - RX_PRACH_HOLD)) begin
+        tail_r[stream] <= 1'b1;
+      end else if (close) begin
+        tail_r[stream] <= 1'b0;
+      end
+      tail_any_r <= (tail_r != '0);
+    end
+  end
+
+  assign o_sym_tail = tail_any_r;
 
   // NEXT STATE
   always_comb begin

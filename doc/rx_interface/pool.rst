@@ -65,6 +65,7 @@ Port                Dir   Type         Meaning
 ``o_pool_wdata``    out   cplx16_t     the sample
 ``o_job_valid``     out   1            a finished window, one per cycle at most
 ``o_job``           out   rx_job_t     its job
+``o_sym_tail``      out   1            a window is in its last RX_PRACH_HOLD = 264 samples
 ``o_busy``          out   1            a window is open, or a page is held or owed
 ``o_evt``           out   rx_evt_t     ``overrun`` only
 ==================  ====  ===========  ===========================================================
@@ -148,6 +149,7 @@ Port                       Dir   Type         Meaning
 ``i_flush``                in    1            flush of a relock, a level
 ``i_sym_job_valid``        in    1            a finished window in ``i_sym_job``, no back-pressure
 ``i_prach_job_valid``      in    1            a finished PRACH capture in ``i_prach_job``
+``i_sym_tail``             in    1            a window is in its tail, ``o_sym_tail``
 ``o_job_valid``            out   1            a job is offered to the FFT in ``o_job``
 ``i_job_ready``            in    1            the FFT takes the job
 ``i_win_take``             in    1            the window unit takes ``o_page``
@@ -175,7 +177,15 @@ Symbol jobs wait in a queue of RX_SYM_QUEUE = 16 and PRACH jobs in a queue of
 RX_PRACH_QUEUE = 16, both register files. One output register offers the
 next job to the FFT with valid and ready. Symbol jobs go out in the order
 they were pushed. A PRACH job goes out only when no symbol job is queued,
-counting one pushed in the cycle before. An offered job stays in
+counting one pushed in the cycle before, and not while ``i_sym_tail`` is
+high, except in a flush drain. A stream's tail runs from window sample
+2048 - RX_PRACH_HOLD to its last sample, and ``o_sym_tail`` is high from
+the third cycle after the first beat of a tail. A PRACH job that went out
+just before, and one waiting behind it in the output register, have both
+fed the FFT's input within 4,100 cycles of that beat, more than 100 cycles
+before the FFT takes the first symbol job of the burst (4,213 cycles after
+it). So no PRACH job runs in front of a burst
+of symbol windows that end together (see the pool size). An offered job stays in
 ``o_job`` unchanged until the FFT takes it, also when a symbol job arrives
 behind an offered PRACH job. A job pushed in cycle t is offered in cycle
 t + 3 at the earliest.
@@ -265,8 +275,9 @@ Assertions in the RTL check every rule that keeps a page in one place:
 - ``tba_rxsched``: no take without a ready page, one take per cycle, the
   pages of a pushed job are given out, distinct and in no other queued job,
   a unit never frees or returns a page of a queued job (the FFT unit
-  included), a PRACH job goes out only behind symbol jobs, and offered jobs
-  and returns (the FFT unit's included) hold until taken.
+  included), a PRACH job goes out only behind symbol jobs and never in a
+  window's tail outside a flush, and offered jobs and returns (the FFT
+  unit's included) hold until taken.
 - ``tba_rxfft``: a return names a page of the job being read at or above its
   kept pages, is made once, after the page's last read, and never while the
   previous one waits. No write names a returned page or a page the packer
@@ -373,47 +384,52 @@ g      Symbols only  Symbols, a PRACH     Symbols and eight PRACH     A PRACH jo
 512    64            68                   104                         104
 =====  ============  ===================  ==========================  ===================================
 
-The case of the last column needs one stream's PRACH capture to end just
-before the symbol windows, while the FFT is idle, and the other seven just
-after. The first PRACH job then runs in front and delays every symbol job by
-2,048 cycles, so at cycle 4,368 job 0 has returned its three pages and job 1
-none. FFT_ADV moves the windows by up to 127 samples against the PRACH
-capture, so this alignment can be reached whenever the case of the fourth
-column can.
+The second and last columns need a PRACH job to run in front of the symbol
+jobs, for the last one with one stream's PRACH capture ending just before
+the symbol windows while the FFT is idle and the other seven just after.
+That PRACH job delays every symbol job by 2,048 cycles, so at cycle 4,368
+job 0 has returned its three pages and job 1 none. FFT_ADV moves the windows
+by up to 127 samples against the PRACH capture, so without an order rule
+this alignment can be reached whenever the case of the fourth column can.
+The scheduler therefore starts no PRACH job in a window's tail (see the
+scheduler), and with aligned carriers no PRACH job runs in front of the
+symbol jobs. The second and last columns are then out of reach.
 
-With the FFT returns the worst case needs **117 pages**, or **114 pages**
-when no PRACH job runs in front of the symbol jobs. RX_N_PAGE = 112 is 5
-pages short, or 2. Symbol traffic alone needs 74 and leaves a margin of 38
-pages. Before the returns the count reached 120 at cycle 4,368 in both PRACH
-cases. The storage report puts the receive block at 1,088,788 bits with 112
-pages, so 113 pages (1,096,980 bits) fit the budget of 1,100,000 bits and 114
-(1,105,172 bits) do not. We therefore keep RX_N_PAGE = 112, because neither
-113 nor 114 closes the gap within the budget.
+The worst case needs **114 pages**, so RX_N_PAGE = 112 is **2 pages short**
+at g = 33 with PRACH formats 2 or 3, and the margin is -2 pages. Every other
+row fits: g = 144 and 160 leave 3 pages, g = 512 leaves 8, and symbol
+traffic alone needs 74 and leaves 38. Before the FFT returns the count
+reached 120 at cycle 4,368 in both PRACH cases, and without the tail rule
+the returns alone bring the need to 117.
 
-We weighed these measures against the returns:
+The storage report puts the receive block at 1,088,788 bits with 112 pages
+(the returns add 30 bits of registers). 113 pages (1,096,980 bits) fit the
+budget of 1,100,000 bits and 114 (1,105,172 bits) do not. We keep RX_N_PAGE
+= 112, because 113 would not close the gap either and would only move the
+shortfall to one page.
+
+We weighed these measures beside the returns and the tail rule:
 
 - A page placement that keeps the bins in the job's last pages and returns
   the first ones (pages 0, 1 and 2 at r + 256, r + 512 and r + 768) would
   free job 2's page 0 ten cycles before the part 1 takes at g = 33, for a
-  need of 113 with PRACH behind. It is one cycle margin from 114 and breaks
-  the packer's simple order, so we did not take it.
+  need of 113. It is ten cycles from 114 and breaks the packer's simple
+  order, so we did not take it.
 - A shorter page lead in ``tba_rx_pages`` does not help: at g = 33 the part
   1 takes would move from 4,368 to 4,608 with a lead of one sample, still
-  before any free or return of job 2. The PRACH unit's lead of eight
-  samples does not matter, because the second repetitions write their first
-  page at the peak.
-- An order that starts no PRACH job in the last 264 samples of a window (a
-  running PRACH job and one waiting in the output register then both finish
-  their input before the windows end) removes the last column and brings the
-  need to 114. It needs a window-tail flag from ``tba_rxwin`` to the
-  scheduler. Putting PRACH jobs in front of symbol jobs instead raises every
-  case, because the symbol jobs then return their pages later.
+  before any free or return of job 2. The PRACH unit's lead of eight samples
+  does not matter, because the second repetitions write their first page at
+  the peak.
+- Putting PRACH jobs in front of symbol jobs raises every case, because the
+  symbol jobs then return their pages later.
 - Storage from other receive units: the flip-flops of the synthesized block
   are 102,740 bits, of which the PRACH unit holds 46,891 (35,739 in its
   decimation filter), the down-converter 15,606, the FFT unit 11,291 (9,672
   in ``tba_fft``), the write master 10,556, the packer 7,023 (4,667 in its
-  write FIFO) and the scheduler 4,485 (1,714 in each job queue). Two more
-  pages need 5,172 bits from these units, five need 29,748.
+  write FIFO) and the scheduler 4,485 (1,714 in each job queue). The two
+  missing pages need 5,172 bits from these units. Dropping the four unused
+  page fields of the PRACH queue entries gives 448 of them, so the rest must
+  come from the PRACH decimation filter or the packer's write FIFO.
 
 Top-level test
 ^^^^^^^^^^^^^^
@@ -438,7 +454,12 @@ scheduler and a two-port pool of RX_N_PAGE pages together, with the page
 checker. It drives the eight streams in a random fixed order within each
 16-cycle period, every sample with a value of its own, and issues a record
 per carrier and symbol from the symbol timing above, either at the symbol
-start or one symbol ahead. A testbench frame is one or two subframes. An FFT
+start or one symbol ahead. A testbench frame is one or two subframes. The
+window unit's tail flag reaches the scheduler, except that ``prach_path``
+lifts it in even symbols, where the testbench starts a PRACH capture pair
+700 samples before a window's end to make a PRACH job meet a symbol push.
+That test counts the cycles in which a PRACH job is held in a tail and fails
+if there are none. An FFT
 model takes one job at a time and reads its samples through the FFT port,
 checking every sample against the record's window start, and returns every
 page past the job's (12N + 255) / 256 kept pages (one or four for PRACH)

@@ -60,6 +60,9 @@ module tb_rxwin;
   rx_job_t                               fft_job;
   logic                                  free_valid;
   logic [RX_PAGE_W-1:0]                  free_page;
+  logic                                  win_tail;
+  logic                                  sym_tail;
+  bit                                    tail_off;  // the gate test lets PRACH jobs start in even symbols' tails
   logic                                  fft_ret_valid;
   logic [RX_PAGE_W-1:0]                  fft_ret_page;
   logic                                  fft_ret_ready;
@@ -110,6 +113,7 @@ module tb_rxwin;
       .o_pool_wdata (win_wr_data),
       .o_job_valid  (win_job_valid),
       .o_job        (win_job),
+      .o_sym_tail   (win_tail),
       .o_busy       (win_busy),
       .o_evt        (win_evt)
   );
@@ -122,6 +126,7 @@ module tb_rxwin;
       .i_sym_job         (win_job),
       .i_prach_job_valid (prach_job_valid),
       .i_prach_job       (prach_job),
+      .i_sym_tail        (sym_tail),
       .o_job_valid       (fft_job_valid),
       .o_job             (fft_job),
       .i_job_ready       (fft_job_ready),
@@ -146,6 +151,8 @@ module tb_rxwin;
       .o_free_min        (free_min),
       .o_busy            (sched_busy)
   );
+
+  assign sym_tail = win_tail && !tail_off;
 
   // Window samples never wait, so a capture write waits while a window writes
   assign prach_wready = !win_we;
@@ -481,6 +488,9 @@ module tb_rxwin;
     if (prach_gate && phase == 0 && open_win[0].size() != 0 && open_win[0][0].start + NFFT - 1 == n + 700
         && open_win[0][0].rec.symbol % 2 == 0)
       cap_pair = 2;
+    // The gate needs a PRACH job to start at a window's end, which the tail
+    // hold forbids, so it is lifted in even symbols only
+    if (prach_gate && open_win[0].size() != 0) tail_off = (open_win[0][0].rec.symbol % 2 == 0);
     stream = stream_at[phase];
     if (driving && stream >= 0) begin
       longint pos = n - lock_n;
@@ -616,6 +626,7 @@ module tb_rxwin;
   bit         push_prev;
   int         prach_waiting;  // PRACH jobs pushed and not yet taken by the FFT
   int         gate_hits;  // PRACH jobs taken in the cycle after a symbol push
+  int         tail_holds;  // cycles in a window's tail with a PRACH job waiting
   bit         ready_now;
 
   function automatic int page_count(input rx_job_t job);
@@ -762,6 +773,7 @@ module tb_rxwin;
       // just as a symbol job enters an empty queue while the second PRACH
       // job waits.
       if (prach_job_valid) prach_waiting++;
+      if (sym_tail && prach_waiting > 0 && !(fft_job_valid && fft_job.prach)) tail_holds++;
       if (fft_job_valid && fft_job_ready && fft_job.prach) prach_waiting--;
       ready_now = !fft_active && !(fft_job_valid && fft_job_ready) && (!fft_hold || fft_allow > 0)
           && ($urandom_range(99) >= stall_pct);
@@ -1373,6 +1385,8 @@ module tb_rxwin;
     cap_id = 0;
     cap_returned = 0;
     gate_hits = 0;
+    tail_holds = 0;
+    tail_off = 1'b0;
     ret_meets = 0;
     lost_late = 0;
     pushes_in_flush = 0;
@@ -1423,6 +1437,10 @@ module tb_rxwin;
     $display("%0s: %0d free-entry checks of the symbol queue", test_name, room_checks);
     if (room_checks == 0) fail("the symbol queue's free entries were never checked");
     if (prach_on && !cap_ret_sync && jobs_prach == 0) fail("no PRACH job checked");
+    if (prach_on && !cap_ret_sync) begin
+      $display("%0s: %0d cycles with a PRACH job held in a window's tail", test_name, tail_holds);
+      if (tail_holds == 0) fail("no PRACH job was held in a window's tail");
+    end
     if (prach_gate) begin
       $display("%0s: %0d PRACH jobs taken just after a symbol push with another PRACH job waiting", test_name,
                gate_hits);
