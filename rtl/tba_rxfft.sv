@@ -1,4 +1,4 @@
-// Forward FFT of receive windows and PRACH sequences, the packer's bins written back into the receive pool.
+// Forward FFT of receive windows and PRACH sequences, the packed bins written back into the pool.
 module tba_rxfft
   import tba_pkg::*;
   import tba_rx_pkg::*;

@@ -384,6 +384,9 @@ g      Symbols only  Symbols, a PRACH     Symbols and eight PRACH     A PRACH jo
 512    64            68                   104                         104
 =====  ============  ===================  ==========================  ===================================
 
+The command ``python3 scripts/rx_pool_need.py`` repeats the count and prints
+every cell with the cycle of its peak.
+
 The second and last columns need a PRACH job to run in front of the symbol
 jobs, for the last one with one stream's PRACH capture ending just before
 the symbol windows while the FFT is idle and the other seven just after.
@@ -494,7 +497,7 @@ adv127           FFT_ADV 127, records 17 samples ahead, FFT stalls              
 extended_cp      extended CP, FFT_ADV 64 and 5, records a symbol ahead          64
 two_carriers     CP types differ per carrier and subframe, FFT_ADV 0 and 127    64 to 65
 adv_change       FFT_ADV rising and falling by 127 at frame starts              65
-prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  77
+prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  77 to 80
                  symbol pushes in the cycle the FFT port frees
 exhaust          frees held for four symbols: lost jobs with no pages, one      112
                  overrun per lost job, PRACH returns, none lost in the last
