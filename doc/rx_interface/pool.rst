@@ -405,9 +405,9 @@ traffic alone needs 74 and leaves 38. Before the FFT returns the count
 reached 120 at cycle 4,368 in both PRACH cases, and without the tail rule
 the returns alone bring the need to 117.
 
-The storage report puts the receive block at 1,088,788 bits with 112 pages
-(the returns add 30 bits of registers). 113 pages (1,096,980 bits) fit the
-budget of 1,100,000 bits and 114 (1,105,172 bits) do not. We keep RX_N_PAGE
+The storage report (``make synth``) puts the receive block at 1,088,914 bits
+with 112 pages. 113 pages (1,097,106 bits) fit the budget of 1,100,000 bits
+and 114 (1,105,298 bits) do not. We keep RX_N_PAGE
 = 112, because 113 would not close the gap either and would only move the
 shortfall to one page.
 
@@ -426,11 +426,12 @@ We weighed these measures beside the returns and the tail rule:
 - Putting PRACH jobs in front of symbol jobs raises every case, because the
   symbol jobs then return their pages later.
 - Storage from other receive units: the flip-flops of the synthesized block
-  are 102,740 bits, of which the PRACH unit holds 46,891 (35,739 in its
-  decimation filter), the down-converter 15,606, the FFT unit 11,291 (9,672
+  are 102,866 bits, of which the PRACH unit holds 46,890 (35,739 in its
+  decimation filter), the down-converter 15,606, the FFT unit 11,407 (9,792
   in ``tba_fft``), the write master 10,556, the packer 7,023 (4,667 in its
-  write FIFO) and the scheduler 4,485 (1,714 in each job queue). The two
-  missing pages need 5,172 bits from these units. Dropping the four unused
+  write FIFO) and the scheduler 4,486 (1,714 in each job queue), counted
+  from the flip-flop names of the netlist. The two missing pages need 5,298
+  bits from these units. Dropping the four unused
   page fields of the PRACH queue entries gives 448 of them, so the rest must
   come from the PRACH decimation filter or the packer's write FIFO.
 
