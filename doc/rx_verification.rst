@@ -103,8 +103,9 @@ Testbench             Reference and cases
                       all phases of RX_ADVANCE against all valid phases, commits, pulses,
                       relock, reset, ADC cadence and meters
 ``tb_ddc``            double-precision model of the down-conversion with a per-sample bound
-``tb_rxwin``          windows and pages read back through the pool, lost windows, refused
-                      symbols, flush, reset
+``tb_rxwin``          windows and pages read back through the pool, FFT page returns,
+                      PRACH jobs held in window tails, lost windows, refused symbols,
+                      flush, reset
 ``tb_rxfft``          double-precision FFT, exact cases, back-to-back jobs, packed bins
                       and page returns at 6 to 100 RBs and every PRACH format,
                       saturation status of each job next to saturating neighbours
