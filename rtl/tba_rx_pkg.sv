@@ -14,7 +14,7 @@ package tba_rx_pkg;
   localparam logic [10:0] RX_FFT_SHIFT_DEFAULT = 11'h352;
 
   // RECEIVE POOL
-  localparam int unsigned RX_N_PAGE = 112;
+  localparam int unsigned RX_N_PAGE = 113;
   localparam int unsigned RX_PAGE_W = 7;
   localparam int unsigned PRACH_PAGES = 4;
   localparam int unsigned RX_POOL_PORTS = 2;

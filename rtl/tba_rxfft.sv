@@ -108,12 +108,14 @@ module tba_rxfft
   rx_page_list_t                  issue_pages_r;
   logic          [   QUEUE_W-1:0] issue_entry_r;
   logic          [PAGE_IDX_W-1:0] issue_keep_r;
+  logic          [PAGE_IDX_W-1:0] issue_rot_r;
   logic                           issue_active_nxt;
   logic          [    NFFT_W-1:0] issue_n_nxt;
   logic                           issue_prach_nxt;
   rx_page_list_t                  issue_pages_nxt;
   logic          [   QUEUE_W-1:0] issue_entry_nxt;
   logic          [PAGE_IDX_W-1:0] issue_keep_nxt;
+  logic          [PAGE_IDX_W-1:0] issue_rot_nxt;
   logic                           issue_last;
   logic                           rd_en_r;
   logic          [ RX_PAGE_W-1:0] rd_page_r;
@@ -128,6 +130,7 @@ module tba_rxfft
     issue_pages_nxt  = issue_pages_r;
     issue_entry_nxt  = issue_entry_r;
     issue_keep_nxt   = issue_keep_r;
+    issue_rot_nxt    = issue_rot_r;
     if (accept_fft) begin
       issue_active_nxt = 1'b1;
       issue_n_nxt      = '0;
@@ -135,6 +138,7 @@ module tba_rxfft
       issue_pages_nxt  = i_job.pages;
       issue_entry_nxt  = tail_r;
       issue_keep_nxt   = job_keep;
+      issue_rot_nxt    = i_job.prach ? '0 : job_keep;
     end
   end
 
@@ -145,6 +149,7 @@ module tba_rxfft
       issue_prach_r  <= 1'b0;
       issue_entry_r  <= '0;
       issue_keep_r   <= '0;
+      issue_rot_r    <= '0;
       rd_en_r        <= 1'b0;
     end else begin
       issue_active_r <= issue_active_nxt;
@@ -152,14 +157,22 @@ module tba_rxfft
       issue_prach_r  <= issue_prach_nxt;
       issue_entry_r  <= issue_entry_nxt;
       issue_keep_r   <= issue_keep_nxt;
+      issue_rot_r    <= issue_rot_nxt;
       rd_en_r        <= issue_active_nxt && !(issue_prach_nxt && issue_n_nxt[NFFT_W-1]);
     end
   end
 
-  // A PRACH sequence is fed unrotated (phase 0 gives exactly 1.0)
+  // A symbol job lists the pages of its last K parts first (K kept pages), so part j is in
+  // list entry (j + K) mod 8. A PRACH sequence is fed unrotated (phase 0 gives exactly 1.0).
+  logic [PAGE_IDX_W-1:0] rd_slot_nxt;
+  logic [PAGE_IDX_W-1:0] rd_slot_r;
+
+  assign rd_slot_nxt = issue_n_nxt[NFFT_W-1-:PAGE_IDX_W] + issue_rot_nxt;
+
   always_ff @(posedge i_clk) begin
     issue_pages_r <= issue_pages_nxt;
-    rd_page_r     <= issue_pages_nxt[issue_n_nxt[NFFT_W-1-:PAGE_IDX_W]];
+    rd_slot_r     <= rd_slot_nxt;
+    rd_page_r     <= issue_pages_nxt[rd_slot_nxt];
     phase_r       <= issue_prach_nxt ? '0 : {1'b0, issue_n_nxt, 20'd0};
   end
 
@@ -174,7 +187,7 @@ module tba_rxfft
   logic                 ret_valid_r;
   logic [RX_PAGE_W-1:0] ret_page_r;
 
-  assign ret_now = rd_en_r && (issue_n_r[7:0] == 8'hFF) && (issue_n_r[NFFT_W-1:8] >= issue_keep_r);
+  assign ret_now = rd_en_r && (issue_n_r[7:0] == 8'hFF) && (rd_slot_r >= issue_keep_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -514,7 +527,7 @@ module tba_rxfft
   logic [ PAGE_IDX_W-1:0]                    ret_slot;
   logic [ PAGE_IDX_W-1:0]                    wr_slot_r;
 
-  assign ret_slot = issue_n_r[NFFT_W-1:8];
+  assign ret_slot = rd_slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -88,6 +88,14 @@ module tba_rxwin
   logic [N_CAR-1:0] rec_wr_nxt;
   logic rec_full;
 
+  // Parts whose pages will hold the packed bins, (12 N + 255) / 256
+  logic [N_CAR-1:0][1:0][SLOT_W-1:0] rec_keep_r;
+  logic [  NFFT_W-1:0]               rec_in_twelve_n;
+  logic [  SLOT_W-1:0]               rec_in_keep;
+
+  assign rec_in_twelve_n = (NFFT_W'(rec_in_r.n_rb) << 3) + (NFFT_W'(rec_in_r.n_rb) << 2);
+  assign rec_in_keep     = SLOT_W'((rec_in_twelve_n + NFFT_W'(PAGE_WORDS - 1)) >> 8);
+
   // Admission of each record entry, decided once for the carrier's four streams
   logic [N_CAR-1:0][1:0] decided_r;
   logic [N_CAR-1:0][1:0] admitted_r;
@@ -98,7 +106,8 @@ module tba_rxwin
 
   always_ff @(posedge i_clk) begin
     if (rec_valid_r && !flush_r && !rec_full) begin
-      rec_r[rec_in_r.car][rec_wr_r[rec_in_r.car]] <= rec_in_r;
+      rec_r[rec_in_r.car][rec_wr_r[rec_in_r.car]]    <= rec_in_r;
+      rec_keep_r[rec_in_r.car][rec_wr_r[rec_in_r.car]] <= rec_in_keep;
     end
   end
 
@@ -264,6 +273,21 @@ module tba_rxwin
 
   assign o_sym_tail = tail_any_r;
 
+  // JOB PAGE LIST
+  // The job lists the pages of its last K parts first and then parts 0 to
+  // 7 - K, K being the pages of packed bins. The FFT writes the bins into the
+  // first K pages of the list and reads the other parts first, so it returns
+  // their pages after 256, 512 and 768 reads at 100 RBs instead of at the
+  // end of the window.
+  function automatic rx_page_list_t rotate_pages(input rx_page_list_t parts,
+                                                 input logic [SLOT_W-1:0] keep);
+    rx_page_list_t pages;
+    for (int slot = 0; slot < PAGES_PER_SYM; slot++) begin
+      pages[slot] = parts[SLOT_W'(slot)-keep];
+    end
+    return pages;
+  endfunction
+
   // NEXT STATE
   always_comb begin
     count_ok_nxt = count_ok_r;
@@ -400,7 +424,7 @@ module tba_rxwin
       job_r.comp       <= rec.comp;
       job_r.fft_shift  <= rec.fft_shift;
       job_r.last_of_sf <= rec.last_of_sf;
-      job_r.pages      <= done_pages;
+      job_r.pages      <= rotate_pages(done_pages, rec_keep_r[carrier][entry]);
     end
   end
 

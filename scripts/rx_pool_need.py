@@ -60,8 +60,13 @@ def run(g, stop, prach_behind, prach_front, n_symbols=6, g_next=None, lead=16):
         read = max(fft_free, job[0]) + 1
         bins = SYMBOL_BINS if job[1] == "symbol" else PRACH_BINS
         total = SYM_PAGES if job[1] == "symbol" else PRACH_PAGES
-        for page in range(packed_pages(bins), total):
-            events.append((read + PAGE_WORDS * (page + 1) + 1, -1))
+        # a symbol job reads the parts it returns first, a PRACH job last
+        if job[1] == "symbol":
+            returned = range(total - packed_pages(bins))
+        else:
+            returned = range(packed_pages(bins), total)
+        for part in returned:
+            events.append((read + PAGE_WORDS * (part + 1) + 1, -1))
         done.append((read + READ_TO_DONE, bins))
         fft_free = read + FFT_SLOT - 1
     packer_free = -(10**9)

@@ -76,6 +76,13 @@ module tb_rxfft;
     return (sent_bins(c) + PAGE_WORDS - 1) / PAGE_WORDS;
   endfunction
 
+  // The window unit lists a symbol job's last K parts first (K kept pages), so part j sits in
+  // page list entry (j + K) mod 8. PRACH parts sit in order.
+  function automatic int part_slot(input rx_case c, input int part);
+    if (c.kind == K_PRACH) return part;
+    return (part + kept_pages(c)) % PAGES_PER_SYM;
+  endfunction
+
   // IFFT-order bin index of a position: (i - 6N) mod 2048 for symbols, 2 ((i - H) mod 1024) for PRACH
   function automatic int bin_at(input rx_case c, input int position);
     if (c.kind == K_PRACH) return 2 * ((position - (sent_bins(c) - 1) / 2 + PRACH_N) % PRACH_N);
@@ -479,7 +486,7 @@ module tb_rxfft;
         fill_idle = 1'b0;
         @(posedge clk);
         pool_we[RX_POOL_PORT_WIN]      <= 1'b1;
-        pool_wr_page[RX_POOL_PORT_WIN] <= c.job.pages[n/PAGE_WORDS];
+        pool_wr_page[RX_POOL_PORT_WIN] <= c.job.pages[part_slot(c, n/PAGE_WORDS)];
         pool_wr_addr[RX_POOL_PORT_WIN] <= 8'(n % PAGE_WORDS);
         pool_wr_data[RX_POOL_PORT_WIN] <= {16'(c.im[n]), 16'(c.re[n])};
       end
@@ -630,7 +637,7 @@ module tb_rxfft;
       fail($sformatf("%0s: return of page %0d while the job is not inside, cycle %0d", c.name, page, cycle));
       return;
     end
-    expect_at = c.accept_cycle + 1 + PAGE_WORDS * (slot + 1);
+    expect_at = c.accept_cycle + 1 + PAGE_WORDS * ((slot - part_slot(c, 0) + PAGES_PER_SYM) % PAGES_PER_SYM + 1);
     if (slot < kept_pages(c))
       fail($sformatf("%0s: page slot %0d returned, the packer reads it", c.name, slot));
     if (c.returned[slot]) fail($sformatf("%0s: page slot %0d returned twice", c.name, slot));
@@ -708,9 +715,9 @@ module tb_rxfft;
       end else begin
         rx_case c = read_q[0];
         int r = c.n_reads;
-        if (fft_rd_page != c.job.pages[r/PAGE_WORDS] || fft_rd_addr != 8'(r % PAGE_WORDS))
+        if (fft_rd_page != c.job.pages[part_slot(c, r/PAGE_WORDS)] || fft_rd_addr != 8'(r % PAGE_WORDS))
           fail($sformatf("%0s read %0d of page %0d word %0d, expected %0d %0d", c.name, r, fft_rd_page,
-                         fft_rd_addr, c.job.pages[r/PAGE_WORDS], r % PAGE_WORDS));
+                         fft_rd_addr, c.job.pages[part_slot(c, r/PAGE_WORDS)], r % PAGE_WORDS));
         if (cycle != c.accept_cycle + 1 + r)
           fail($sformatf("%0s read %0d in cycle %0d, expected %0d", c.name, r, cycle,
                          c.accept_cycle + 1 + r));

@@ -566,7 +566,8 @@ module tb_rxwin;
   // FFT AND PACKER MODEL
   // The FFT stage takes one job at a time and reads its pages through the
   // FFT port, checking every sample, and returns each page the packer does
-  // not read after its last read. It then writes the inverted samples of
+  // not read after its last read. A symbol job lists the pages of its last
+  // keep parts first, so part j is read from list entry (j + keep) mod 8. It then writes the inverted samples of
   // positions 0 up to the job's bin count back through the same port while
   // it reads the next job. The packer reads them through the window port and
   // frees each page free_delay cycles after its last read, as the bin packer
@@ -795,11 +796,15 @@ module tb_rxwin;
       fft_rd_en <= 1'b0;
       if (fft_active && rd_issued < rd_job.samples) begin
         if (rd_gap == 0) begin
+          // a symbol job lists its last keep parts first
+          int slot;
+          slot = rd_job.job.prach ? rd_issued / PAGE_WORDS
+                                  : (rd_issued / PAGE_WORDS + rd_job.keep) % PAGES_PER_SYM;
           fft_rd_en <= 1'b1;
-          fft_rd_page <= rd_job.job.pages[rd_issued/PAGE_WORDS];
+          fft_rd_page <= rd_job.job.pages[slot];
           fft_rd_addr <= 8'(rd_issued % PAGE_WORDS);
-          if (rd_issued % PAGE_WORDS == PAGE_WORDS - 1 && rd_issued / PAGE_WORDS >= rd_job.keep)
-            fft_ret_q.push_back(rd_job.job.pages[rd_issued/PAGE_WORDS]);
+          if (rd_issued % PAGE_WORDS == PAGE_WORDS - 1 && slot >= rd_job.keep)
+            fft_ret_q.push_back(rd_job.job.pages[slot]);
           rd_issued++;
           rd_gap = read_gap;
         end else begin
@@ -1311,7 +1316,8 @@ module tb_rxwin;
     run_to_sample(lock_n + CP_NORM_FIRST + NFFT + CP_NORM + 3 * PAGE_WORDS - 6);
     flush_start(held);
     if (spares_at_flush < 8) fail($sformatf("only %0d spare pages held at the flush", spares_at_flush));
-    if (!fft_active || model_pages < PAGES_PER_SYM) fail("no job in the FFT during the flush");
+    // the job in the FFT may have returned the pages it does not keep
+    if (!fft_active || model_pages < rd_job.keep) fail("no job in the FFT during the flush");
     $display("flush: PRACH returns offered with a window return in %0d cycles", ret_meets);
     if (ret_meets == 0) fail("no PRACH return met a window return");
     flush_end(held);
