@@ -55,12 +55,13 @@ cycles of its current job. ``o_job_ready`` follows exactly that rule, so a
 job offered in time starts its reads in the cycle after the previous job's
 last sample, and symbol jobs run back to back at one sample per cycle.
 
-- A symbol job (``prach`` = 0, ``lost`` = 0) of N RBs reads sample n (0 to
-  2047) from page ``pages[n / 256]``, word ``n mod 256``, in natural order,
-  one read per cycle. Only the bins of its 12N subcarriers are written:
-  subcarrier i (0 to 12N - 1) is bin (i - 6N) mod 2048 and goes to page
-  ``pages[i / 256]``, word ``i mod 256``. The job keeps (12N + 255) / 256
-  pages (five at 100 RBs, one at 6 RBs).
+- A symbol job (``prach`` = 0, ``lost`` = 0) of N RBs keeps
+  K = (12N + 255) / 256 pages (five at 100 RBs, one at 6 RBs). Its page list
+  holds the last K parts first (see the window unit), so the unit reads
+  sample n (0 to 2047) from page ``pages[(n / 256 + K) mod 8]``, word
+  ``n mod 256``, in natural order, one read per cycle. Only the bins of its
+  12N subcarriers are written: subcarrier i (0 to 12N - 1) is bin
+  (i - 6N) mod 2048 and goes to page ``pages[i / 256]``, word ``i mod 256``.
 - A PRACH job (``prach`` = 1) reads its 1,024 samples from ``pages[0]`` to
   ``pages[3]`` in the same way and then feeds 1,024 zeros without reading.
   Bin 2m of the IFFT is bin m of the sequence's 1024-point DFT. Only bins
@@ -73,9 +74,11 @@ last sample, and symbol jobs run back to back at one sample per cycle.
   the next FFT job starts one cycle later.
 
 Every page that a job does not keep is returned on ``o_ret_valid`` in the
-cycle after its last read request, so page p of a job goes back in cycle
-r + 256 p + 256 (at 100 RBs pages 5, 6 and 7 at r + 1,536, r + 1,792 and
-r + 2,048). The return holds until ``i_ret_ready``. Returns are at least 256
+cycle after its last read request, so the page read as part p goes back in
+cycle r + 256 p + 256. A symbol job returns parts 0 to 7 - K (at 100 RBs
+parts 0, 1 and 2 at r + 256, r + 512 and r + 768, list entries 5, 6 and 7),
+and a PRACH job of format 4 returns ``pages[1]`` to ``pages[3]`` at r + 512,
+r + 768 and r + 1,024. The return holds until ``i_ret_ready``. Returns are at least 256
 cycles apart, and the unit asserts that a return never meets a waiting one,
 so the scheduler must take each return within 256 cycles. ``o_done`` still
 carries all eight page fields, and the packer reads only the kept ones.
@@ -113,7 +116,7 @@ Event                                         Cycle
 ============================================  ================================================
 read of sample n                              r + n
 sample n at the IFFT input                    r + n + 11
-return of page p that the job does not keep   r + 256 p + 256, held until taken
+return of the page of part p, not kept         r + 256 p + 256, held until taken
 write of IFFT output j (symbol job)           r + 2104 + j, when its bin is one of the 12N
 last possible write of a symbol job           r + 4151
 write of bin 2m of a PRACH job                r + 2104 + bitrev11(2m), when m is written

@@ -23,7 +23,9 @@ A page is owned by one stage at a time, in this order:
 The FFT unit writes only the bins that the packer sends, at positions 0
 upwards of the job's first pages (see the forward FFT). Every other page of
 the job goes back to the allocator from stage 3 once its samples are read,
-and only the pages that hold bins reach stage 4. A window that is dropped and
+and only the pages that hold bins reach stage 4. A symbol job lists the
+pages of its first parts last (see the window unit), so the pages that go
+back are those of the parts the FFT reads first. A window that is dropped and
 every page held at a flush go back to the allocator from the stage that holds
 them. Because no two stages own one page,
 no two ports meet on a page in a cycle.
@@ -82,7 +84,7 @@ Records are taken into a queue of two per carrier and stay there until the
 window has finished on all four streams of the carrier. The oldest record
 that a stream has not yet served opens that stream's window at the beat
 whose index equals ``win_start``. The window then takes 2048 consecutive
-samples of the stream, and sample k goes to page ``pages[k / 256]``, word
+samples of the stream, and sample k goes to the page of part k / 256, word
 ``k mod 256``. A stream has at most one window open. A carrier may have at
 most two records that have not finished on all four streams, and a third
 one is dropped and asserted. The timer issues each record at its symbol's
@@ -123,7 +125,13 @@ Timing: a beat in ``i_beat`` in cycle t is written to the pool by
 cycle t + 2 as well. Jobs leave in the order their windows finish. A job
 carries ``prach`` = 0, ``sat`` = 0, the stream, the record's tag (``sfn``,
 ``subframe``, ``symbol``), ``cp_ext``, ``n_rb``, ``comp``, ``fft_shift`` and
-``last_of_sf``, and its eight pages in part order.
+``last_of_sf``, and its eight pages. The list starts with the pages of the
+last K parts and goes on with parts 0 to 7 - K, so part j is in entry
+(j + K) mod 8, where K = (12N + 255) / 256 is the number of pages that the
+FFT keeps for the packed bins (five at 100 RBs). The FFT writes the bins
+into the first K entries and reads the other parts first, so it can return
+their pages early. The shift is a three-level multiplexer on the list, with
+K computed when the record is taken.
 
 Flush: from the cycle after ``i_flush`` rises, every open window is closed
 without a job, every page it holds and every page taken ahead go back through
@@ -322,11 +330,12 @@ symbol, for these timings:
   the next every 2,048 cycles, so job s reads from r = 6 + 2,048 s. A PRACH
   job that started just before may hold the FFT's input for up to 2,048
   cycles more.
-- ``tba_rxfft`` returns page p of a job that it does not keep at r + 256 p +
-  256. A symbol job of 100 RBs keeps five pages and returns pages 5, 6 and 7
-  at r + 1,536, r + 1,792 and r + 2,048. A PRACH job of format 0 to 3 keeps
-  its four pages (839 bins), and one of format 4 keeps one. The job is done
-  at r + 4,153.
+- ``tba_rxfft`` returns the page of part p of a symbol job that it does not
+  keep at r + 256 p + 256. A job of 100 RBs keeps five pages and returns
+  those of parts 0, 1 and 2 at r + 256, r + 512 and r + 768. A PRACH job of
+  format 0 to 3 keeps its four pages (839 bins), and one of format 4 keeps
+  one and returns the others after their reads. The job is done at
+  r + 4,153.
 - ``tba_rxpack`` takes a done job in the next cycle, reads one bin per cycle
   in position order and frees each page after its last bin: after 256, 512,
   768, 1,024 and 1,200 bins at 100 RBs, and after 256, 512, 768 and 839 bins
@@ -351,25 +360,27 @@ Cycle       Event                                         Pages
 ==========  ============================================  =====
 0           64 symbol pages, 32 PRACH pages, 8 pages of    104
             the second repetitions
-272         part 0 of the next windows, a page a stream   112
-1,542       pages 5, 6 and 7 of symbol job 0 returned,    109
-to 2,054    one every 256 cycles
-3,590       pages 5, 6 and 7 of symbol job 1 returned     106
-to 4,102
-4,368       part 1 of the next windows                     114
-5,399       page 0 of symbol job 0 freed                  113
-5,638       pages of job 2 returned, job 0 freed           107
-to 6,343
-8,464       part 2 of the next windows                     107
+262         part 0 of the next windows, a page a stream,  111
+to 286      and part 0 of symbol job 0 returned
+518, 774    parts 1 and 2 of symbol job 0 returned        109
+2,310       parts 0, 1 and 2 of symbol job 1 returned     106
+to 2,822
+4,358       part 0 of symbol job 2 returned               105
+4,368       part 1 of the next windows                     113
+to 4,382
+4,614       parts 1 and 2 of job 2 returned, frees of      105
+to 6,406    job 0
+8,464       part 2 of the next windows                     106
 ==========  ============================================  =====
 
-At cycle 4,368 job 0 and job 1 hold five pages each, job 2 is being read
-(its first return comes at 5,638), and jobs 3 to 7 hold all eight. The first
-free comes at 6 + 4,153 + 1 + 983 + 256 = 5,399 cycles, so the packer plays
-no part in the peak: without the write stop its first free comes at 4,416,
-still after the part 1 takes. Later parts meet an FFT that returns three
-pages and a packer that frees five every 2,048 cycles or so, so the count
-never comes back to 114.
+At cycle 4,382 job 0 and job 1 hold five pages each, job 2 seven (it has
+read part 0 and returned its page 10 cycles before the first part 1 take),
+and jobs 3 to 7 hold all eight. The first free comes at
+6 + 4,153 + 1 + 983 + 256 = 5,399 cycles, so the packer plays no part in the
+peak: without the write stop its first free comes at 4,416, still after the
+part 1 takes. Later parts meet an FFT that returns three pages and a packer
+that frees five every 2,048 cycles or so, so the count never comes back to
+113.
 
 The other cases follow from the same count. The peaks, the same with the
 packer stopped for 983 cycles in each job and without:
@@ -378,9 +389,9 @@ packer stopped for 983 cycles in each job and without:
 g      Symbols only  Symbols, a PRACH     Symbols and eight PRACH     A PRACH job in front, seven
                      job in front         jobs behind                 behind
 =====  ============  ===================  ==========================  ===================================
-33     74            81                   114                         117
+33     73            80                   113                         116
 144    69            76                   109                         112
-160    69            76                   109                         112
+160    68            75                   108                         111
 512    64            68                   104                         104
 =====  ============  ===================  ==========================  ===================================
 
@@ -391,64 +402,72 @@ The second and last columns need a PRACH job to run in front of the symbol
 jobs, for the last one with one stream's PRACH capture ending just before
 the symbol windows while the FFT is idle and the other seven just after.
 That PRACH job delays every symbol job by 2,048 cycles, so at cycle 4,368
-job 0 has returned its three pages and job 1 none. FFT_ADV moves the windows
-by up to 127 samples against the PRACH capture, so without an order rule
-this alignment can be reached whenever the case of the fourth column can.
-The scheduler therefore starts no PRACH job in a window's tail (see the
+job 0 has returned its three pages and job 1 only one. FFT_ADV moves the
+windows by up to 127 samples against the PRACH capture, so without an order
+rule this alignment can be reached whenever the case of the fourth column
+can. The scheduler therefore starts no PRACH job in a window's tail (see the
 scheduler), and with aligned carriers no PRACH job runs in front of the
 symbol jobs. The second and last columns are then out of reach.
 
-The worst case needs **114 pages**, so RX_N_PAGE = 112 is **2 pages short**
-at g = 33 with PRACH formats 2 or 3, and the margin is -2 pages. Every other
-row fits: g = 144 and 160 leave 3 pages, g = 512 leaves 8, and symbol
-traffic alone needs 74 and leaves 38. Before the FFT returns the count
-reached 120 at cycle 4,368 in both PRACH cases, and without the tail rule
-the returns alone bring the need to 117.
+The worst case needs **113 pages**, at g = 33 with PRACH formats 2 or 3, and
+RX_N_PAGE is 113, so the margin there is 0 pages. Every other row leaves
+pages: g = 144 leaves 4, g = 160 leaves 5, g = 512 leaves 9, and symbol
+traffic alone needs 73 and leaves 40. Before the FFT returns the count
+reached 120 at cycle 4,368. With the pages in part order the returns come
+at the end of the job and the need is 114. Without the tail rule the last
+column would set it at 116.
 
-The storage report (``make synth``) puts the receive block at 1,088,914 bits
-with 112 pages. 113 pages (1,097,106 bits) fit the budget of 1,100,000 bits
-and 114 (1,105,298 bits) do not. We keep RX_N_PAGE
-= 112, because 113 would not close the gap either and would only move the
-shortfall to one page.
+The zero margin rests on one timing: part 0 of symbol job 2 goes back at
+r + 256 = 4,358, 10 cycles before the first part 1 take at 16 (33 + 240) =
+4,368. Both follow the end of the same window (job 0 and the first part 1
+take belong to the stream whose window ends first, and the FFT takes jobs
+back to back), so the 10 cycles hold whatever the sample values and the
+write channel do. A change of the FFT's intake latency or of the window
+unit's page lead by 10 cycles or more would need a 114th page.
 
-We weighed these measures beside the returns and the tail rule:
+The storage report (``make synth``) puts the receive block at 1,097,240 bits
+with 113 pages, within the budget of 1,100,000 bits. A 114th page (1,105,432
+bits) would not fit.
 
-- A page placement that keeps the bins in the job's last pages and returns
-  the first ones (pages 0, 1 and 2 at r + 256, r + 512 and r + 768) would
-  free job 2's page 0 ten cycles before the part 1 takes at g = 33, for a
-  need of 113. It is ten cycles from 114 and breaks the packer's simple
-  order, so we did not take it.
+We weighed these measures beside the returns, the list order and the tail
+rule:
+
+- Keeping the parts in order and writing the bins into the job's last pages
+  gives the same returns, but the packer would then start at a page that
+  depends on N. Shifting the list once in the window unit keeps both the FFT
+  and the packer on the first K pages.
 - A shorter page lead in ``tba_rx_pages`` does not help: at g = 33 the part
-  1 takes would move from 4,368 to 4,608 with a lead of one sample, still
-  before any free or return of job 2. The PRACH unit's lead of eight samples
-  does not matter, because the second repetitions write their first page at
-  the peak.
+  1 takes would move from 4,368 to 4,608 with a lead of one sample, and
+  part 1 of job 2 goes back at 4,614. The PRACH unit's lead of eight
+  samples does not matter, because the second repetitions write their first
+  page at the peak.
 - Putting PRACH jobs in front of symbol jobs raises every case, because the
   symbol jobs then return their pages later.
 - Storage from other receive units: the flip-flops of the synthesized block
-  are 102,866 bits, of which the PRACH unit holds 46,890 (35,739 in its
-  decimation filter), the down-converter 15,606, the FFT unit 11,407 (9,792
-  in ``tba_fft``), the write master 10,556, the packer 7,023 (4,667 in its
-  write FIFO) and the scheduler 4,486 (1,714 in each job queue), counted
-  from the flip-flop names of the netlist. The two missing pages need 5,298
-  bits from these units. Dropping the four unused
-  page fields of the PRACH queue entries gives 448 of them, so the rest must
-  come from the PRACH decimation filter or the packer's write FIFO.
+  are 102,866 bits with 112 pages, of which the PRACH unit holds 46,890
+  (35,739 in its decimation filter), the down-converter 15,606, the FFT unit
+  11,407 (9,792 in ``tba_fft``), the write master 10,556, the packer 7,023
+  (4,667 in its write FIFO) and the scheduler 4,486 (1,714 in each job
+  queue), counted from the flip-flop names of the netlist. The 113th page
+  needs none of it. A margin of one page (114 pages) would need 5,432 bits
+  from these units.
 
 Top-level test
 ^^^^^^^^^^^^^^
 
 The top-level test ``tb_rx_top:pool_high`` runs FDD with both carriers
 aligned at one FFT_ADV, normal CP, full load at 100 RBs, write latency up to
-2 us and no PRACH occasion. Every symbol then reaches its peak when part 0
-of the next windows is taken (g = 144 or 160): the 64 pages less the two
-pages that job 0 has returned by then, plus the eight part 0 pages, less job
-0's page 7 when its return at cycle 2,054 falls between the takes. Part 1
-comes after job 0 and job 1 have returned their spare pages and the packer
-has freed at least three pages of job 0, so it does not go higher. The test must
-therefore report a high-water mark of 69 or 70 pages, a POOL_STATUS
-fewest-free value of 42 or 43 with 112 pages, and it fails above 70. With
-PRACH formats 2 and 3 the bound is the worst case above.
+2 us and no PRACH occasion. Every symbol with a CP of 144 reaches its peak
+when part 0 of the next windows is taken (g = 144, cycles 2,048 to 2,062):
+the 64 pages less the three that job 0 has returned by cycle 774, plus the
+eight part 0 pages, so 69. Job 1 returns its first page at 2,310, after the
+takes. With a CP of 160 job 1's first return falls between the takes and the
+peak is 68 or 69. Part 1 comes after jobs 0 to 2 have returned nine pages
+and the packer has freed at least three pages of job 0, so it stays at 68 or
+below. The test must therefore report a high-water mark of exactly 69
+pages, a POOL_STATUS fewest-free value of 44 with 113 pages, and it fails
+below or above. With PRACH formats 2 and 3 the bound is the worst case
+above, 113.
 
 Verification
 ~~~~~~~~~~~~

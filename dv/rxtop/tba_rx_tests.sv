@@ -5,7 +5,7 @@ class tba_rx_tests;
   // back-pressure and no PRACH, from the pool size table of the interface
   // specification (receive pool, windows and job queue)
   localparam int POOL_HIGH_LEAST = 69;
-  localparam int POOL_HIGH_MOST = 70;
+  localparam int POOL_HIGH_MOST = 69;
 
   tba_rx_env env;
   string     name;
