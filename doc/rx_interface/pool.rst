@@ -425,8 +425,8 @@ back to back), so the 10 cycles hold whatever the sample values and the
 write channel do. A change of the FFT's intake latency or of the window
 unit's page lead by 10 cycles or more would need a 114th page.
 
-The storage report (``make synth``) puts the receive block at 1,097,240 bits
-with 113 pages, within the budget of 1,100,000 bits. A 114th page (1,105,432
+The storage report (``make synth``) puts the receive block at 1,097,194 bits
+with 113 pages, within the budget of 1,100,000 bits. A 114th page (1,105,386
 bits) would not fit.
 
 We weighed these measures beside the returns, the list order and the tail
@@ -444,12 +444,12 @@ rule:
 - Putting PRACH jobs in front of symbol jobs raises every case, because the
   symbol jobs then return their pages later.
 - Storage from other receive units: the flip-flops of the synthesized block
-  are 102,866 bits with 112 pages, of which the PRACH unit holds 46,890
-  (35,739 in its decimation filter), the down-converter 15,606, the FFT unit
-  11,407 (9,792 in ``tba_fft``), the write master 10,556, the packer 7,023
-  (4,667 in its write FIFO) and the scheduler 4,486 (1,714 in each job
-  queue), counted from the flip-flop names of the netlist. The 113th page
-  needs none of it. A margin of one page (114 pages) would need 5,432 bits
+  are 102,954 bits, of which the PRACH unit holds 46,890 (35,739 in its
+  decimation filter), the down-converter 15,606, the FFT unit 11,412 (9,792
+  in ``tba_fft``), the write master 10,556, the packer 7,023 (4,667 in its
+  write FIFO) and the scheduler 4,493, counted from the flip-flop names of
+  the netlist. The 113th page
+  needs none of it. A margin of one page (114 pages) would need 5,386 bits
   from these units.
 
 Top-level test
