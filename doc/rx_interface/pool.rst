@@ -517,23 +517,23 @@ adv127           FFT_ADV 127, records 17 samples ahead, FFT stalls              
 extended_cp      extended CP, FFT_ADV 64 and 5, records a symbol ahead          64
 two_carriers     CP types differ per carrier and subframe, FFT_ADV 0 and 127    64 to 65
 adv_change       FFT_ADV rising and falling by 127 at frame starts              65
-prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  77 to 80
+prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  76 to 77
                  symbol pushes in the cycle the FFT port frees
-exhaust          frees held for four symbols: lost jobs with no pages, one      112
+exhaust          frees held for four symbols: lost jobs with no pages, one      113
                  overrun per lost job, PRACH returns, none lost in the last
                  frame
-flush            flush with open windows, pages taken ahead, seven queued jobs  100
+flush            flush with open windows, pages taken ahead, seven queued jobs  99
                  and a job in the FFT, then a flush with the FFT ready and
                  idle, then a new lock; a PRACH return meets the window
                  returns
 reset            reset in mid-traffic, a frame start and a record in the first  65
                  cycle after it, then a full frame
-stall            the FFT takes nothing for five symbols, then five jobs, then   112
+stall            the FFT takes nothing for five symbols, then five jobs, then   113
                  all: whole records refused with four overruns each, one
                  carrier admitted beside the other's promise and the other
                  refused, lost windows as the pool runs dry, no refusal or
                  loss in the last frame. The FFT takes no job near a decision
-race             as stall, but carrier 1's windows start one sample after the   112
+race             as stall, but carrier 1's windows start one sample after the   113
                  CP (outside the timer's range) and stream 7 comes last in the
                  period, so carrier 0 decides in the cycle after carrier 1's
                  last push. The FFT is let take jobs until six are held, so
