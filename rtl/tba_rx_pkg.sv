@@ -14,12 +14,13 @@ package tba_rx_pkg;
   localparam logic [10:0] RX_FFT_SHIFT_DEFAULT = 11'h352;
 
   // RECEIVE POOL
-  localparam int unsigned RX_N_PAGE = 112;
+  localparam int unsigned RX_N_PAGE = 113;
   localparam int unsigned RX_PAGE_W = 7;
   localparam int unsigned PRACH_PAGES = 4;
   localparam int unsigned RX_POOL_PORTS = 2;
   localparam int unsigned RX_POOL_PORT_FFT = 0;  // write: bins, read: FFT input
   localparam int unsigned RX_POOL_PORT_WIN = 1;  // write: windows and captures, read: packer
+  localparam int unsigned RX_PRACH_HOLD = 264;  // last window samples in which no PRACH job starts
 
   // JOB QUEUES
   localparam int unsigned RX_SYM_QUEUE = 16;

@@ -114,6 +114,10 @@ module tba_rx_top
   logic                                  prach_ret_valid;
   logic [RX_PAGE_W-1:0]                  prach_ret_page;
   logic                                  prach_ret_ready;
+  logic                                  sym_tail;
+  logic                                  fft_ret_valid;
+  logic [RX_PAGE_W-1:0]                  fft_ret_page;
+  logic                                  fft_ret_ready;
   logic                                  pack_free_valid;
   logic [RX_PAGE_W-1:0]                  pack_free_page;
   logic                                  fft_job_valid;
@@ -282,6 +286,7 @@ module tba_rx_top
       .o_pool_wdata   (win_wr_data),
       .o_job_valid    (win_job_valid),
       .o_job          (win_job),
+      .o_sym_tail     (sym_tail),
       .o_busy         (win_busy),
       .o_evt          (evt[RX_SRC_WIN])
   );
@@ -339,6 +344,7 @@ module tba_rx_top
       .i_sym_job         (win_job),
       .i_prach_job_valid (prach_job_valid),
       .i_prach_job       (prach_job),
+      .i_sym_tail        (sym_tail),
       .o_job_valid       (fft_job_valid),
       .o_job             (fft_job),
       .i_job_ready       (fft_job_ready),
@@ -346,6 +352,9 @@ module tba_rx_top
       .i_prach_take      (prach_take),
       .o_page_ready      (page_ready),
       .o_page            (page),
+      .i_fft_ret_valid   (fft_ret_valid),
+      .i_fft_ret_page    (fft_ret_page),
+      .o_fft_ret_ready   (fft_ret_ready),
       .i_win_ret_valid   (win_ret_valid),
       .i_win_ret_page    (win_ret_page),
       .o_win_ret_ready   (win_ret_ready),
@@ -406,6 +415,9 @@ module tba_rx_top
       .o_done_valid   (done_valid),
       .o_done         (done),
       .i_done_ready   (done_ready),
+      .o_ret_valid    (fft_ret_valid),
+      .o_ret_page     (fft_ret_page),
+      .i_ret_ready    (fft_ret_ready),
       .o_busy         (fft_busy),
       .o_evt          (evt[RX_SRC_FFT])
   );

@@ -11,6 +11,8 @@ module tba_rxsched
     input  rx_job_t                                i_sym_job,
     input  logic                                   i_prach_job_valid,
     input  rx_job_t                                i_prach_job,
+    // a window is in its tail, no PRACH job starts
+    input  logic                                   i_sym_tail,
     // FFT
     output logic                                   o_job_valid,
     output rx_job_t                                o_job,
@@ -21,6 +23,9 @@ module tba_rxsched
     output logic                                   o_page_ready,
     output logic    [               RX_PAGE_W-1:0] o_page,
     // page returns
+    input  logic                                   i_fft_ret_valid,
+    input  logic    [               RX_PAGE_W-1:0] i_fft_ret_page,
+    output logic                                   o_fft_ret_ready,
     input  logic                                   i_win_ret_valid,
     input  logic    [               RX_PAGE_W-1:0] i_win_ret_page,
     output logic                                   o_win_ret_ready,
@@ -110,9 +115,12 @@ module tba_rxsched
   assign out_free = !out_valid_r || handed || drain_last;
 
   // A PRACH job goes out only when no symbol job is queued, including one
-  // still on its way from the register file to the queue's head.
+  // still on its way from the register file to the queue's head, and not in
+  // a window's tail, so that it never runs in front of a burst of symbol
+  // jobs. A flush drains it regardless.
   assign load_sym = out_free && sym_valid;
-  assign load_prach = out_free && !sym_valid && (sym_count == '0) && prach_valid;
+  assign load_prach = out_free && !sym_valid && (sym_count == '0) && prach_valid &&
+      (!i_sym_tail || drain_r);
   assign sym_pop = load_sym;
   assign prach_pop = load_prach;
   assign queues_empty = (sym_count == '0) && (prach_count == '0);
@@ -169,17 +177,32 @@ module tba_rxsched
   assign o_prach_room = prach_room_r;
 
   // RETURN MERGE
-  // Window returns come first because a window cannot reuse a page slot
-  // before its return is taken.
+  // FFT returns come first, because the FFT holds one return and the next
+  // can follow 256 cycles later. They cost the window unit one cycle in 256,
+  // and a window cannot reuse a page slot before its return is taken, so
+  // window returns come next.
   logic                 alloc_ret_valid;
   logic [RX_PAGE_W-1:0] alloc_ret_page;
   logic                 alloc_ret_ready;
 
-  assign alloc_ret_valid = i_win_ret_valid || i_prach_ret_valid || drain_ret_valid;
-  assign alloc_ret_page = i_win_ret_valid ? i_win_ret_page : (i_prach_ret_valid ? i_prach_ret_page : drain_ret_page);
-  assign o_win_ret_ready = alloc_ret_ready;
-  assign o_prach_ret_ready = alloc_ret_ready && !i_win_ret_valid;
-  assign drain_ret_ready = alloc_ret_ready && !i_win_ret_valid && !i_prach_ret_valid;
+  assign alloc_ret_valid = i_fft_ret_valid || i_win_ret_valid || i_prach_ret_valid || drain_ret_valid;
+
+  always_comb begin
+    if (i_fft_ret_valid) begin
+      alloc_ret_page = i_fft_ret_page;
+    end else if (i_win_ret_valid) begin
+      alloc_ret_page = i_win_ret_page;
+    end else if (i_prach_ret_valid) begin
+      alloc_ret_page = i_prach_ret_page;
+    end else begin
+      alloc_ret_page = drain_ret_page;
+    end
+  end
+
+  assign o_fft_ret_ready = alloc_ret_ready;
+  assign o_win_ret_ready = alloc_ret_ready && !i_fft_ret_valid;
+  assign o_prach_ret_ready = alloc_ret_ready && !i_fft_ret_valid && !i_win_ret_valid;
+  assign drain_ret_ready = alloc_ret_ready && !i_fft_ret_valid && !i_win_ret_valid && !i_prach_ret_valid;
 
   // PAGE ALLOCATOR
   // A take of the PRACH unit in the cycle of a window take is not served.
@@ -265,9 +288,24 @@ module tba_rxsched
   ))))
   else $error("tba_rxsched: job withdrawn or changed before the FFT took it");
 
+  a_prach_not_in_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_prach |-> (!i_sym_tail || drain_r))
+  else $error("tba_rxsched: PRACH job issued in a window's tail");
+
+  c_prach_held_in_tail :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_free && !sym_valid && (sym_count == '0) && prach_valid && i_sym_tail);
+
   a_prach_behind_sym :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_prach |-> (sym_count == '0))
   else $error("tba_rxsched: PRACH job issued while a symbol job waits");
+
+  a_fft_ret_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_fft_ret_valid && !o_fft_ret_ready) |=> (i_fft_ret_valid && $stable(
+      i_fft_ret_page
+  )))
+  else $error("tba_rxsched: FFT return withdrawn before it was taken");
 
   a_win_ret_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -332,6 +370,8 @@ module tba_rxsched
         (!i_prach_job_valid || job_pages_distinct(prach_count_pages, i_prach_job.pages));
     unit_frees = '0;
     if (i_free_valid && 32'(i_free_page) < RX_N_PAGE) unit_frees[i_free_page] = 1'b1;
+    if (i_fft_ret_valid && o_fft_ret_ready && 32'(i_fft_ret_page) < RX_N_PAGE)
+      unit_frees[i_fft_ret_page] = 1'b1;
     if (i_win_ret_valid && o_win_ret_ready && 32'(i_win_ret_page) < RX_N_PAGE)
       unit_frees[i_win_ret_page] = 1'b1;
     if (i_prach_ret_valid && o_prach_ret_ready && 32'(i_prach_ret_page) < RX_N_PAGE) begin
@@ -373,6 +413,10 @@ module tba_rxsched
 
   c_both_takes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_win_take && o_page_ready);
+  c_fft_ret_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fft_ret_valid && !o_fft_ret_ready);
+  c_fft_ret_before_win :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_fft_ret_valid && i_win_ret_valid);
   c_drain :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) drain_ret_valid && drain_ret_ready);
 `endif

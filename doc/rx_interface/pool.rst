@@ -20,8 +20,14 @@ A page is owned by one stage at a time, in this order:
 4. in the finished job that ``tba_rxpack`` reads through RX_POOL_PORT_WIN,
    until the packer frees it.
 
-A window that is dropped and every page held at a flush go back to the
-allocator from the stage that holds them. Because no two stages own one page,
+The FFT unit writes only the bins that the packer sends, at positions 0
+upwards of the job's first pages (see the forward FFT). Every other page of
+the job goes back to the allocator from stage 3 once its samples are read,
+and only the pages that hold bins reach stage 4. A symbol job lists the
+pages of its first parts last (see the window unit), so the pages that go
+back are those of the parts the FFT reads first. A window that is dropped and
+every page held at a flush go back to the allocator from the stage that holds
+them. Because no two stages own one page,
 no two ports meet on a page in a cycle.
 
 Pool (tba_pool)
@@ -61,6 +67,7 @@ Port                Dir   Type         Meaning
 ``o_pool_wdata``    out   cplx16_t     the sample
 ``o_job_valid``     out   1            a finished window, one per cycle at most
 ``o_job``           out   rx_job_t     its job
+``o_sym_tail``      out   1            a window is in its last RX_PRACH_HOLD = 264 samples
 ``o_busy``          out   1            a window is open, or a page is held or owed
 ``o_evt``           out   rx_evt_t     ``overrun`` only
 ==================  ====  ===========  ===========================================================
@@ -77,7 +84,7 @@ Records are taken into a queue of two per carrier and stay there until the
 window has finished on all four streams of the carrier. The oldest record
 that a stream has not yet served opens that stream's window at the beat
 whose index equals ``win_start``. The window then takes 2048 consecutive
-samples of the stream, and sample k goes to page ``pages[k / 256]``, word
+samples of the stream, and sample k goes to the page of part k / 256, word
 ``k mod 256``. A stream has at most one window open. A carrier may have at
 most two records that have not finished on all four streams, and a third
 one is dropped and asserted. The timer issues each record at its symbol's
@@ -118,7 +125,13 @@ Timing: a beat in ``i_beat`` in cycle t is written to the pool by
 cycle t + 2 as well. Jobs leave in the order their windows finish. A job
 carries ``prach`` = 0, ``sat`` = 0, the stream, the record's tag (``sfn``,
 ``subframe``, ``symbol``), ``cp_ext``, ``n_rb``, ``comp``, ``fft_shift`` and
-``last_of_sf``, and its eight pages in part order.
+``last_of_sf``, and its eight pages. The list starts with the pages of the
+last K parts and goes on with parts 0 to 7 - K, so part j is in entry
+(j + K) mod 8, where K = (12N + 255) / 256 is the number of pages that the
+FFT keeps for the packed bins (five at 100 RBs). The FFT writes the bins
+into the first K entries and reads the other parts first, so it can return
+their pages early. The shift is a three-level multiplexer on the list, with
+K computed when the record is taken.
 
 Flush: from the cycle after ``i_flush`` rises, every open window is closed
 without a job, every page it holds and every page taken ahead go back through
@@ -144,11 +157,14 @@ Port                       Dir   Type         Meaning
 ``i_flush``                in    1            flush of a relock, a level
 ``i_sym_job_valid``        in    1            a finished window in ``i_sym_job``, no back-pressure
 ``i_prach_job_valid``      in    1            a finished PRACH capture in ``i_prach_job``
+``i_sym_tail``             in    1            a window is in its tail, ``o_sym_tail``
 ``o_job_valid``            out   1            a job is offered to the FFT in ``o_job``
 ``i_job_ready``            in    1            the FFT takes the job
 ``i_win_take``             in    1            the window unit takes ``o_page``
 ``i_prach_take``           in    1            the PRACH unit takes ``o_page``
 ``o_page_ready``           out   1            a page is offered in ``o_page``
+``i_fft_ret_*``            in    1, 7         page return of the FFT unit, valid and page
+``o_fft_ret_ready``        out   1            the return is taken
 ``i_win_ret_*``            in    1, 7         page return of the window unit, valid and page
 ``o_win_ret_ready``        out   1            the return is taken
 ``i_prach_ret_*``          in    1, 7         page return of the PRACH unit
@@ -169,7 +185,15 @@ Symbol jobs wait in a queue of RX_SYM_QUEUE = 16 and PRACH jobs in a queue of
 RX_PRACH_QUEUE = 16, both register files. One output register offers the
 next job to the FFT with valid and ready. Symbol jobs go out in the order
 they were pushed. A PRACH job goes out only when no symbol job is queued,
-counting one pushed in the cycle before. An offered job stays in
+counting one pushed in the cycle before, and not while ``i_sym_tail`` is
+high, except in a flush drain. A stream's tail runs from window sample
+2048 - RX_PRACH_HOLD to its last sample, and ``o_sym_tail`` is high from
+the third cycle after the first beat of a tail. A PRACH job that went out
+just before, and one waiting behind it in the output register, have both
+fed the FFT's input within 4,100 cycles of that beat, more than 100 cycles
+before the FFT takes the first symbol job of the burst (4,213 cycles after
+it). So no PRACH job runs in front of a burst
+of symbol windows that end together (see the pool size). An offered job stays in
 ``o_job`` unchanged until the FFT takes it, also when a symbol job arrives
 behind an offered PRACH job. A job pushed in cycle t is offered in cycle
 t + 3 at the earliest.
@@ -185,10 +209,18 @@ unit's page ready is therefore ``o_page_ready`` and not ``i_win_take``, so
 that it never takes in a cycle in which the window unit takes. A free or
 return of a page that is not given out is dropped and asserted.
 
-Frees of the packer go straight to the allocator. Returns of the window unit,
-of the PRACH unit and of the scheduler's own flush drain share the
-allocator's second input, one per cycle, in that priority. A free in the
-same cycle holds every return back.
+Frees of the packer go straight to the allocator. Returns of the FFT unit,
+the window unit, the PRACH unit and the scheduler's own flush drain share the
+allocator's second input, one per cycle, in that priority, each with valid
+and ready and held until taken. A free in the same cycle holds every return
+back. The bounds are:
+
+- An FFT return waits at most one cycle, because packer frees are at least
+  four cycles apart. The FFT unit holds one return, and its next comes 256
+  cycles later at the earliest, so it never has to stop.
+- FFT returns cost the window unit at most one cycle in 256, far inside the
+  4,096 cycles after which a slot owing its return would drop a window.
+- The PRACH unit and the drain wait for the window unit, as before.
 
 Flush: from the cycle after ``i_flush`` rises, ``o_job_valid`` is low, the
 offered job and every queued job are dropped one after the other, and the
@@ -250,8 +282,16 @@ Assertions in the RTL check every rule that keeps a page in one place:
   goes back to the list only while it is given out.
 - ``tba_rxsched``: no take without a ready page, one take per cycle, the
   pages of a pushed job are given out, distinct and in no other queued job,
-  a unit never frees or returns a page of a queued job, a PRACH job goes out
-  only behind symbol jobs, and offered jobs and returns hold until taken.
+  a unit never frees or returns a page of a queued job (the FFT unit
+  included), a PRACH job goes out only behind symbol jobs and never in a
+  window's tail outside a flush, and offered jobs and returns (the FFT
+  unit's included) hold until taken.
+- ``tba_rxfft``: a return names a page of the job being read at or above its
+  kept pages, is made once, after the page's last read, and never while the
+  previous one waits. No write names a returned page or a page the packer
+  does not read.
+- ``tba_rxpack``: reads name the job's kept pages only, each is freed once,
+  and all are freed before the next job is taken.
 - ``tba_rxsched_fifo``: no push into a full queue, no pop of an empty one,
   and the head holds until it is popped.
 - ``tba_rxwin``: every page the unit holds sits in one place only (a part, a
@@ -268,7 +308,12 @@ stages above from the pool's ports and the job and page handshakes. It
 flags a page taken twice, freed or returned from the wrong stage, and any
 pool access that is not its stage's: window and capture writes need a page
 being filled, FFT reads and writes a page of the job in the FFT, and packer
-reads a page of a finished job. An access in the cycle its page leaves the
+reads a page of a finished job. When the FFT takes a job, the checker marks
+the pages past the kept ones, (12N + 255) / 256 for a symbol job and one or
+four for a PRACH job, which it computes itself. Only a marked page may go
+back from the FFT, the FFT may not write a marked page, and at the hand-over
+to the packer the kept pages move on while a marked page still in the FFT
+is an error. An access in the cycle its page leaves the
 stage is allowed, because the allocator cannot give the page out again
 before the access has reached the macro.
 
@@ -282,73 +327,147 @@ symbol, for these timings:
 - Both carriers aligned with the same CP, so the windows of all eight
   streams end within one 16-cycle period. Their jobs hold 64 pages.
 - Each job is taken by the FFT 5 cycles after its window's last sample, and
-  the next every 2,048 cycles. A PRACH job that started just before may hold
-  the FFT's input for up to 2,048 cycles more.
-- ``tba_rxfft`` reads a job from the cycle after it took it (r) and offers it
-  as done at r + 4,153 (the IFFT's 4,140 cycles from the first input to
-  done, with the unit's own stages).
+  the next every 2,048 cycles, so job s reads from r = 6 + 2,048 s. A PRACH
+  job that started just before may hold the FFT's input for up to 2,048
+  cycles more.
+- ``tba_rxfft`` returns the page of part p of a symbol job that it does not
+  keep at r + 256 p + 256. A job of 100 RBs keeps five pages and returns
+  those of parts 0, 1 and 2 at r + 256, r + 512 and r + 768. A PRACH job of
+  format 0 to 3 keeps its four pages (839 bins), and one of format 4 keeps
+  one and returns the others after their reads. The job is done at
+  r + 4,153.
 - ``tba_rxpack`` takes a done job in the next cycle, reads one bin per cycle
-  in subcarrier order and frees each page after its last wanted bin, and
-  pages without a wanted bin after the job's last bin. At 100 RBs this frees
-  pages 5, 6, 7, 0 and 1 after 88, 344, 600, 856 and 1,112 bins and pages 2,
-  3 and 4 after 1,200 bins. The write channel may stop the packer for up to
-  2 us, 983 cycles, in each job.
+  in position order and frees each page after its last bin: after 256, 512,
+  768, 1,024 and 1,200 bins at 100 RBs, and after 256, 512, 768 and 839 bins
+  for PRACH. The write channel may stop the packer for up to 2 us, 983
+  cycles, in each job, which we place at the start of the job.
 - The next windows start g samples after the last ones end: g is the CP of
   the next symbol (144, 160 or 512), or 33 after FFT_ADV rose by 127 at a
   frame start. Each stream takes the page of part j at cycle
-  16 (g + 256 j - 16).
+  16 (g + 256 j - 16), and the eight takes of a part follow every second
+  cycle.
 - PRACH formats 2 and 3 on all eight streams: the eight first-repetition
   jobs (32 pages) are pushed just after the symbol jobs and wait behind all
   of them, while the second repetitions hold their first page (8 pages). A
   capture needs its second page 256 samples of 1.28 Msps, 98,304 cycles,
   after its start, long after the peak.
 
-With g = 33 and the packer stopped for 983 cycles the count runs as follows:
+With g = 33 and the packer stopped for 983 cycles in each job the count runs
+as follows:
 
 ==========  ============================================  =====
 Cycle       Event                                         Pages
 ==========  ============================================  =====
 0           64 symbol pages, 32 PRACH pages, 8 pages of    104
             the second repetitions
-272         part 0 of the next windows, a page a stream   112
-4,368       part 1 of the next windows                     120
-5,231       first page of symbol job 0 freed               119
-6,343       last page of symbol job 0 freed                112
-8,464       part 2 of the next windows (job 1 freeing)     115
+262         part 0 of the next windows, a page a stream,  111
+to 286      and part 0 of symbol job 0 returned
+518, 774    parts 1 and 2 of symbol job 0 returned        109
+2,310       parts 0, 1 and 2 of symbol job 1 returned     106
+to 2,822
+4,358       part 0 of symbol job 2 returned               105
+4,368       part 1 of the next windows                     113
+to 4,382
+4,614       parts 1 and 2 of job 2 returned, frees of      105
+to 6,406    job 0
+8,464       part 2 of the next windows                     106
 ==========  ============================================  =====
 
-The first free comes at 6 + 4,153 + 1 + 983 + 88 = 5,231 cycles, after the
-second page of the next windows at 16 (33 + 240) = 4,368. Later parts meet a
-packer that frees eight pages every 2,048 cycles or so, so the count never
-comes back to 120.
+At cycle 4,382 job 0 and job 1 hold five pages each, job 2 seven (it has
+read part 0 and returned its page 10 cycles before the first part 1 take),
+and jobs 3 to 7 hold all eight. The first free comes at
+6 + 4,153 + 1 + 983 + 256 = 5,399 cycles, so the packer plays no part in the
+peak: without the write stop its first free comes at 4,416, still after the
+part 1 takes. Later parts meet an FFT that returns three pages and a packer
+that frees five every 2,048 cycles or so, so the count never comes back to
+113.
 
-The other cases follow from the same count. A PRACH job in front of the
-symbol jobs delays them by 2,048 cycles, but its own four pages are free
-before the peak, and it leaves seven PRACH jobs waiting. The peaks, with the
+The other cases follow from the same count. The peaks, the same with the
 packer stopped for 983 cycles in each job and without:
 
-=====  ==================  ==================  ====================  ====================
-g      Symbols only        Symbols, a PRACH    Symbols and PRACH,    Symbols and PRACH,
-                           job in front        back-pressure         no back-pressure
-=====  ==================  ==================  ====================  ====================
-33     80 (79 without)     80                  120                   119
-144    76 (72 without)     80                  116                   116
-160    72                  80 (79 without)     116                   115
-512    64                  69 (64 without)     105                   104
-=====  ==================  ==================  ====================  ====================
+=====  ============  ===================  ==========================  ===================================
+g      Symbols only  Symbols, a PRACH     Symbols and eight PRACH     A PRACH job in front, seven
+                     job in front         jobs behind                 behind
+=====  ============  ===================  ==========================  ===================================
+33     73            80                   113                         116
+144    69            76                   109                         112
+160    68            75                   108                         111
+512    64            68                   104                         104
+=====  ============  ===================  ==========================  ===================================
 
-The worst case needs **120 pages**, so RX_N_PAGE = 112 is 8 pages short.
-Symbol traffic alone needs 80 and PRACH adds 40. The estimate of 112 is the
-case without write back-pressure, without a PRACH job in front of the symbol
-jobs and without a rise of FFT_ADV. The 120 pages are 983,040 bits, 65,536
-more than 112 pages.
+The command ``python3 scripts/rx_pool_need.py`` repeats the count and prints
+every cell with the cycle of its peak.
 
-The top-level test runs FDD with both carriers aligned at one FFT_ADV, normal
-CP, full load, write latency up to 2 us and no PRACH occasion. Every symbol then reaches 72 pages at 2,048 cycles (part 0
-of the next windows), and the count rises to at most 76 when part 1 starts
-before the packer has freed the first job. The test must therefore report a
-high-water mark of 72 to 76 pages, a POOL_STATUS fewest-free value of 36 to
-40 with 112 pages, and it fails above 76. Once PRACH runs, the bound is 120.
+The second and last columns need a PRACH job to run in front of the symbol
+jobs, for the last one with one stream's PRACH capture ending just before
+the symbol windows while the FFT is idle and the other seven just after.
+That PRACH job delays every symbol job by 2,048 cycles, so at cycle 4,368
+job 0 has returned its three pages and job 1 only one. FFT_ADV moves the
+windows by up to 127 samples against the PRACH capture, so without an order
+rule this alignment can be reached whenever the case of the fourth column
+can. The scheduler therefore starts no PRACH job in a window's tail (see the
+scheduler), and with aligned carriers no PRACH job runs in front of the
+symbol jobs. The second and last columns are then out of reach.
+
+The worst case needs **113 pages**, at g = 33 with PRACH formats 2 or 3, and
+RX_N_PAGE is 113, so the margin there is 0 pages. Every other row leaves
+pages: g = 144 leaves 4, g = 160 leaves 5, g = 512 leaves 9, and symbol
+traffic alone needs 73 and leaves 40. Before the FFT returns the count
+reached 120 at cycle 4,368. With the pages in part order the returns come
+at the end of the job and the need is 114. Without the tail rule the last
+column would set it at 116.
+
+The zero margin rests on one timing: part 0 of symbol job 2 goes back at
+r + 256 = 4,358, 10 cycles before the first part 1 take at 16 (33 + 240) =
+4,368. Both follow the end of the same window (job 0 and the first part 1
+take belong to the stream whose window ends first, and the FFT takes jobs
+back to back), so the 10 cycles hold whatever the sample values and the
+write channel do. A change of the FFT's intake latency or of the window
+unit's page lead by 10 cycles or more would need a 114th page.
+
+The storage report (``make synth``) puts the receive block at 1,097,194 bits
+with 113 pages, within the budget of 1,100,000 bits. A 114th page (1,105,386
+bits) would not fit.
+
+We weighed these measures beside the returns, the list order and the tail
+rule:
+
+- Keeping the parts in order and writing the bins into the job's last pages
+  gives the same returns, but the packer would then start at a page that
+  depends on N. Shifting the list once in the window unit keeps both the FFT
+  and the packer on the first K pages.
+- A shorter page lead in ``tba_rx_pages`` does not help: at g = 33 the part
+  1 takes would move from 4,368 to 4,608 with a lead of one sample, and
+  part 1 of job 2 goes back at 4,614. The PRACH unit's lead of eight
+  samples does not matter, because the second repetitions write their first
+  page at the peak.
+- Putting PRACH jobs in front of symbol jobs raises every case, because the
+  symbol jobs then return their pages later.
+- Storage from other receive units: the flip-flops of the synthesized block
+  are 102,954 bits, of which the PRACH unit holds 46,890 (35,739 in its
+  decimation filter), the down-converter 15,606, the FFT unit 11,412 (9,792
+  in ``tba_fft``), the write master 10,556, the packer 7,023 (4,667 in its
+  write FIFO) and the scheduler 4,493, counted from the flip-flop names of
+  the netlist. The 113th page
+  needs none of it. A margin of one page (114 pages) would need 5,386 bits
+  from these units.
+
+Top-level test
+^^^^^^^^^^^^^^
+
+The top-level test ``tb_rx_top:pool_high`` runs FDD with both carriers
+aligned at one FFT_ADV, normal CP, full load at 100 RBs, write latency up to
+2 us and no PRACH occasion. Every symbol with a CP of 144 reaches its peak
+when part 0 of the next windows is taken (g = 144, cycles 2,048 to 2,062):
+the 64 pages less the three that job 0 has returned by cycle 774, plus the
+eight part 0 pages, so 69. Job 1 returns its first page at 2,310, after the
+takes. With a CP of 160 job 1's first return falls between the takes and the
+peak is 68 or 69. Part 1 comes after jobs 0 to 2 have returned nine pages
+and the packer has freed at least three pages of job 0, so it stays at 68 or
+below. The test must therefore report a high-water mark of exactly 69
+pages, a POOL_STATUS fewest-free value of 44 with 113 pages, and it fails
+below or above. With PRACH formats 2 and 3 the bound is the worst case
+above, 113.
 
 Verification
 ~~~~~~~~~~~~
@@ -358,12 +477,20 @@ scheduler and a two-port pool of RX_N_PAGE pages together, with the page
 checker. It drives the eight streams in a random fixed order within each
 16-cycle period, every sample with a value of its own, and issues a record
 per carrier and symbol from the symbol timing above, either at the symbol
-start or one symbol ahead. A testbench frame is one or two subframes. An FFT
+start or one symbol ahead. A testbench frame is one or two subframes. The
+window unit's tail flag reaches the scheduler, except that ``prach_path``
+lifts it in even symbols, where the testbench starts a PRACH capture pair
+700 samples before a window's end to make a PRACH job meet a symbol push.
+That test counts the cycles in which a PRACH job is held in a tail and fails
+if there are none. An FFT
 model takes one job at a time and reads its samples through the FFT port,
-checking every sample against the record's window start, then writes the
-inverted samples back through the same port while it reads the next job. A
-packer model reads them through the window port, checks them and frees each
-page after its last read. A PRACH model takes four pages when the window unit
+checking every sample against the record's window start, and returns every
+page past the job's (12N + 255) / 256 kept pages (one or four for PRACH)
+through the scheduler's FFT return after its last read. It then writes the
+inverted samples of positions 0 to the job's bin count back through the
+same port while it reads the next job. A packer model reads those positions
+through the window port, checks them and frees each page after its last
+read. A PRACH model takes four pages when the window unit
 does not take, writes a capture when the window unit does not write, and
 either pushes a PRACH job or returns the pages.
 
@@ -385,28 +512,28 @@ frees are held or the FFT stops.
 ===============  =============================================================  ==================
 Test             Case                                                           High-water (pages)
 ===============  =============================================================  ==================
-adv0             normal CP, FFT_ADV 0 on both carriers                          73
-adv127           FFT_ADV 127, records 17 samples ahead, FFT stalls              73
+adv0             normal CP, FFT_ADV 0 on both carriers                          69
+adv127           FFT_ADV 127, records 17 samples ahead, FFT stalls              69
 extended_cp      extended CP, FFT_ADV 64 and 5, records a symbol ahead          64
-two_carriers     CP types differ per carrier and subframe, FFT_ADV 0 and 127    68
-adv_change       FFT_ADV rising and falling by 127 at frame starts              72
-prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  81 to 82
+two_carriers     CP types differ per carrier and subframe, FFT_ADV 0 and 127    64 to 65
+adv_change       FFT_ADV rising and falling by 127 at frame starts              65
+prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  76 to 77
                  symbol pushes in the cycle the FFT port frees
-exhaust          frees held for four symbols: lost jobs with no pages, one      112
+exhaust          frees held for four symbols: lost jobs with no pages, one      113
                  overrun per lost job, PRACH returns, none lost in the last
                  frame
-flush            flush with open windows, pages taken ahead, seven queued jobs  100
+flush            flush with open windows, pages taken ahead, seven queued jobs  99
                  and a job in the FFT, then a flush with the FFT ready and
                  idle, then a new lock; a PRACH return meets the window
                  returns
-reset            reset in mid-traffic, a frame start and a record in the first  72
+reset            reset in mid-traffic, a frame start and a record in the first  65
                  cycle after it, then a full frame
-stall            the FFT takes nothing for five symbols, then five jobs, then   112
+stall            the FFT takes nothing for five symbols, then five jobs, then   113
                  all: whole records refused with four overruns each, one
                  carrier admitted beside the other's promise and the other
                  refused, lost windows as the pool runs dry, no refusal or
                  loss in the last frame. The FFT takes no job near a decision
-race             as stall, but carrier 1's windows start one sample after the   112
+race             as stall, but carrier 1's windows start one sample after the   113
                  CP (outside the timer's range) and stream 7 comes last in the
                  period, so carrier 0 decides in the cycle after carrier 1's
                  last push. The FFT is let take jobs until six are held, so
