@@ -540,6 +540,9 @@ module tba_rxfft
           returned_r[e] <= '0;
         end else if (ret_now && issue_entry_r == QUEUE_W'(e)) begin
           returned_r[e][ret_slot] <= 1'b1;
+        end else if (pop && head_r == QUEUE_W'(e)) begin
+          // A retired job's pages belong to later jobs, which write them
+          returned_r[e] <= '0;
         end
       end
     end
