@@ -1,4 +1,4 @@
-// Page census checker bound into the receive block.
+// Page census checker bound into the receive block, slot order checker into its write master.
 bind tba_rx_top tba_rx_pool_sva u_pool_sva (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -29,4 +29,43 @@ bind tba_rx_top tba_rx_pool_sva u_pool_sva (
     .i_pool_wr_page   (pool_wr_page),
     .i_pool_re        (pool_re),
     .i_pool_rd_page   (pool_rd_page)
+);
+
+bind tba_rxdma tba_rxdma_order_sva u_order_sva (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_flush       (i_flush),
+    .i_blk_valid   (i_blk_valid),
+    .i_blk         (i_blk),
+    .i_blk_ready   (o_blk_ready),
+    .i_beat_ready  (o_beat_ready),
+    .i_ring_cfg    (i_ring_cfg),
+    .i_ring_run    (i_ring_run),
+    .i_ring_clr    (i_ring_clr),
+    .i_ring_prod   (o_ring_prod),
+    .i_ring_state  (o_ring_state),
+    .i_ring_seq    (o_ring_seq),
+    .i_slot_evt    (o_slot_evt),
+    .i_awvalid     (o_axi_awvalid),
+    .i_awready     (i_axi_awready),
+    .i_awaddr      (o_axi_awaddr),
+    .i_awlen       (o_axi_awlen),
+    .i_awsize      (o_axi_awsize),
+    .i_awburst     (o_axi_awburst),
+    .i_awid        (o_axi_awid),
+    .i_awcache     (o_axi_awcache),
+    .i_awprot      (o_axi_awprot),
+    .i_wvalid      (o_axi_wvalid),
+    .i_wready      (i_axi_wready),
+    .i_wstrb       (o_axi_wstrb),
+    .i_wlast       (o_axi_wlast),
+    .i_bvalid      (i_axi_bvalid),
+    .i_bready      (o_axi_bready),
+    .i_bresp       (i_axi_bresp),
+    .i_bid         (i_axi_bid),
+    .i_slot_start  (try_slot & accept),
+    .i_blk_done    (blk_done),
+    .i_blk_ant     (blk_ant),
+    .i_commit      (bq_push),
+    .i_commit_burst(bq_burst)
 );

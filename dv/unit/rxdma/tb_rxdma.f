@@ -10,4 +10,7 @@ rtl/tba_rxdma_ring.sv
 rtl/tba_rxdma_in.sv
 rtl/tba_rxdma_axi.sv
 rtl/tba_rxdma.sv
+dv/unit/rxdma/tba_rxdma_order_model.sv
+dv/unit/rxdma/tba_rxdma_order_sva.sv
+dv/unit/rxdma/tba_rxdma_binds.sv
 dv/unit/rxdma/tb_rxdma.sv
