@@ -1,0 +1,369 @@
+// Formal harness of the receive write master: header order, producer index, header errors, flush drain and AXI write rules.
+module tba_rxdma_fv
+  import tba_pkg::*;
+  import tba_rx_pkg::*;
+  import tba_rxdma_pkg::*;
+(
+    input logic                                         i_clk,
+    input logic                                         i_flush,
+    input logic                                         i_blk_valid,
+    input rx_blk_t                                      i_blk,
+    input logic                                         i_beat_valid,
+    input logic                                         i_beat_sat,
+    input rx_ring_cfg_t [N_RING-1:0]                    i_ring_cfg,
+    input logic         [N_RING-1:0]                    i_ring_run,
+    input logic         [N_RING-1:0]                    i_ring_clr,
+    input logic         [N_RING-1:0][RX_RING_IDX_W-1:0] i_ring_cons,
+    input logic                                         i_axi_awready,
+    input logic                                         i_axi_wready,
+    input logic                                         i_axi_bvalid,
+    input logic         [              1:0]             i_axi_bresp,
+    input logic         [     AXI_ID_W-1:0]             i_axi_bid
+);
+
+  localparam int unsigned DRAIN_CYC = 128;  // owned flush cycles, whatever is owed
+  localparam int unsigned SLOTS_MAX = 3;
+  localparam int unsigned STRIDE_MAX = 8192;
+
+  logic rst_n = 1'b0;
+  logic live_r = 1'b0;  // a cycle out of reset lies behind
+
+  always_ff @(posedge i_clk) begin
+    rst_n  <= 1'b1;
+    live_r <= rst_n;
+  end
+
+  // DESIGN
+  logic                                         blk_ready;
+  logic                                         beat_ready;
+  logic         [N_RING-1:0][RX_RING_IDX_W-1:0] prod;
+  logic         [N_RING-1:0][              1:0] state;
+  logic         [N_RING-1:0][RX_RING_IDX_W-1:0] err_slot;
+  logic         [N_RING-1:0][             31:0] seq;
+  logic                                         awvalid;
+  logic         [   AXI_ADDR_W-1:0]             awaddr;
+  logic         [              7:0]             awlen;
+  logic         [              2:0]             awsize;
+  logic         [              1:0]             awburst;
+  logic         [     AXI_ID_W-1:0]             awid;
+  logic         [              3:0]             awcache;
+  logic         [              2:0]             awprot;
+  logic                                         wvalid;
+  logic         [   AXI_DATA_W-1:0]             wdata;
+  logic         [   AXI_STRB_W-1:0]             wstrb;
+  logic                                         wlast;
+  logic                                         bready;
+  rx_slot_evt_t                                 slot_evt;
+  logic                                         busy;
+  rx_evt_t                                      evt;
+
+  tba_rxdma u_dut (
+      .i_clk          (i_clk),
+      .i_rst_n        (rst_n),
+      .i_flush        (i_flush),
+      .i_blk_valid    (i_blk_valid),
+      .i_blk          (i_blk),
+      .o_blk_ready    (blk_ready),
+      .i_beat_valid   (i_beat_valid),
+      .i_beat_data    ('0),
+      .i_beat_sat     (i_beat_sat),
+      .o_beat_ready   (beat_ready),
+      .i_ring_cfg     (i_ring_cfg),
+      .i_ring_run     (i_ring_run),
+      .i_ring_clr     (i_ring_clr),
+      .i_ring_cons    (i_ring_cons),
+      .o_ring_prod    (prod),
+      .o_ring_state   (state),
+      .o_ring_err_slot(err_slot),
+      .o_ring_seq     (seq),
+      .o_axi_awvalid  (awvalid),
+      .i_axi_awready  (i_axi_awready),
+      .o_axi_awaddr   (awaddr),
+      .o_axi_awlen    (awlen),
+      .o_axi_awsize   (awsize),
+      .o_axi_awburst  (awburst),
+      .o_axi_awid     (awid),
+      .o_axi_awcache  (awcache),
+      .o_axi_awprot   (awprot),
+      .o_axi_wvalid   (wvalid),
+      .i_axi_wready   (i_axi_wready),
+      .o_axi_wdata    (wdata),
+      .o_axi_wstrb    (wstrb),
+      .o_axi_wlast    (wlast),
+      .i_axi_bvalid   (i_axi_bvalid),
+      .o_axi_bready   (bready),
+      .i_axi_bresp    (i_axi_bresp),
+      .i_axi_bid      (i_axi_bid),
+      .o_slot_evt     (slot_evt),
+      .o_busy         (busy),
+      .o_evt          (evt)
+  );
+
+  // MODEL
+  logic                                    aw_new;
+  logic                                    aw_data;
+  logic                                    aw_hdr;
+  logic [      RING_W-1:0]                 aw_ring;
+  logic                                    aw_stray;
+  logic                                    aw_fire;
+  logic                                    w_fire;
+  logic                                    b_fire;
+  logic                                    b_hdr;
+  logic [      RING_W-1:0]                 b_ring;
+  logic                                    b_err;
+  logic [             4:0]                 cq_level;
+  logic [             4:0]                 fl_level;
+  logic [             4:0]                 wl_level;
+  logic [             4:0]                 wd_level;
+  logic [             7:0]                 w_beat;
+  logic [             7:0]                 wl_len;
+  logic [      N_RING-1:0]                 open;
+  logic [      N_RING-1:0]                 complete;
+  logic [      N_RING-1:0]                 dead;
+  logic [      N_RING-1:0]                 hdr_sent;
+  logic [      N_RING-1:0][RX_RING_IDX_W-1:0] idx;
+  logic [      N_RING-1:0][   AXI_ADDR_W-1:0] slot_addr;
+  logic [      N_RING-1:0][              4:0] pend;
+  logic [      N_RING-1:0]                 halted;
+  logic [      N_RING-1:0]                 hdr_ok_d;
+  logic [      N_RING-1:0]                 hdr_err_d;
+  logic [      N_RING-1:0]                 clr_d;
+  logic [      N_RING-1:0][RX_RING_IDX_W-1:0] prod_d;
+  logic [      N_RING-1:0][RX_RING_IDX_W-1:0] next_d;
+  logic [      N_RING-1:0][             31:0] seq_d;
+  logic [             8:0]                 owned;
+  logic [            11:0]                 budget;
+  logic                                    drained;
+  logic [      N_RING-1:0]                 slot_start;
+
+  assign slot_start = u_dut.try_slot & u_dut.accept;
+
+  tba_rxdma_order_model u_model (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_flush       (i_flush),
+      .i_ring_cfg    (i_ring_cfg),
+      .i_ring_run    (i_ring_run),
+      .i_ring_clr    (i_ring_clr),
+      .i_ring_prod   (prod),
+      .i_ring_state  (state),
+      .i_ring_seq    (seq),
+      .i_awvalid     (awvalid),
+      .i_awready     (i_axi_awready),
+      .i_awaddr      (awaddr),
+      .i_awlen       (awlen),
+      .i_wvalid      (wvalid),
+      .i_wready      (i_axi_wready),
+      .i_wlast       (wlast),
+      .i_bvalid      (i_axi_bvalid),
+      .i_bready      (bready),
+      .i_bresp       (i_axi_bresp),
+      .i_slot_start  (slot_start),
+      .i_blk_done    (u_dut.blk_done),
+      .i_blk_ant     (u_dut.blk_ant),
+      .i_commit      (u_dut.bq_push),
+      .i_commit_burst(u_dut.bq_burst),
+      .o_aw_new      (aw_new),
+      .o_aw_data     (aw_data),
+      .o_aw_hdr      (aw_hdr),
+      .o_aw_ring     (aw_ring),
+      .o_aw_stray    (aw_stray),
+      .o_aw_fire     (aw_fire),
+      .o_w_fire      (w_fire),
+      .o_b_fire      (b_fire),
+      .o_b_hdr       (b_hdr),
+      .o_b_ring      (b_ring),
+      .o_b_err       (b_err),
+      .o_cq_level    (cq_level),
+      .o_fl_level    (fl_level),
+      .o_wl_level    (wl_level),
+      .o_wd_level    (wd_level),
+      .o_w_beat      (w_beat),
+      .o_wl_len      (wl_len),
+      .o_open        (open),
+      .o_complete    (complete),
+      .o_dead        (dead),
+      .o_hdr_sent    (hdr_sent),
+      .o_idx         (idx),
+      .o_slot_addr   (slot_addr),
+      .o_pend        (pend),
+      .o_halted      (halted),
+      .o_hdr_ok_d    (hdr_ok_d),
+      .o_hdr_err_d   (hdr_err_d),
+      .o_clr_d       (clr_d),
+      .o_prod_d      (prod_d),
+      .o_next_d      (next_d),
+      .o_seq_d       (seq_d),
+      .o_owned       (owned),
+      .o_budget      (budget),
+      .o_drained     (drained)
+  );
+
+  // ENVIRONMENT
+  rx_ring_cfg_t [N_RING-1:0] cfg_d;
+  logic                      blk_wait_r;
+  rx_blk_t                   blk_d;
+  logic         [      12:0] beats_exp;
+  logic         [      12:0] n_rb;
+  logic         [RING_W-1:0] blk_ring;
+  logic         [       1:0] blk_ant;
+  logic         [N_RING-1:0][1:0] ant_exp_r;
+
+  always_ff @(posedge i_clk) begin
+    cfg_d      <= i_ring_cfg;
+    blk_d      <= i_blk;
+    blk_wait_r <= rst_n && i_blk_valid && !blk_ready;
+  end
+
+  assign n_rb = 13'(i_blk.job.n_rb);
+  assign blk_ring = {i_blk.job.prach, stream_car(i_blk.job.stream)};
+  assign blk_ant = stream_ant(i_blk.job.stream);
+
+  // Antenna expected next in each ring, from antenna 0 again after a flush
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || i_flush) begin
+      ant_exp_r <= '0;
+    end else if (i_blk_valid && blk_ready) begin
+      ant_exp_r[blk_ring] <= blk_ant + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (i_blk.job.lost) begin
+      beats_exp = '0;
+    end else if (i_blk.job.prach) begin
+      beats_exp = (i_blk.job.n_rb[2:0] == 3'd4) ? 13'd35 : 13'd210;
+    end else if (i_blk.job.comp) begin
+      beats_exp = ((n_rb << 3) - n_rb + 13'd3) >> 2;
+    end else begin
+      beats_exp = (n_rb << 1) + n_rb;
+    end
+  end
+
+  always_comb begin
+    // packer: a record is held until taken and carries its beat count
+    if (blk_wait_r) assume (i_blk_valid && (i_blk == blk_d));
+    if (i_blk_valid) assume (i_blk.beats == beats_exp);
+    if (i_blk_valid && !i_flush) assume (blk_ant == ant_exp_r[blk_ring]);
+
+    // slave: a response only for a burst whose address and data were taken
+    if (i_axi_bvalid) assume ((fl_level != '0) && (wd_level != '0));
+    if (i_axi_bvalid) assume (i_axi_bid == AXI_ID_RX);
+
+    // cut down: symbol blocks of 1 or 2 RBs, PRACH slots of lost antennas
+    if (i_blk_valid) assume (i_blk.job.prach ? i_blk.job.lost :
+                             ((i_blk.job.n_rb == 7'd1) || (i_blk.job.n_rb == 7'd2)));
+
+    // cut down: fixed settings, two or three slots, rings apart in order
+    if (live_r) assume (i_ring_cfg == cfg_d);
+    for (int unsigned r = 0; r < N_RING; r++) begin
+      assume (i_ring_cfg[r].base[5:0] == '0);
+      assume (i_ring_cfg[r].base < (AXI_ADDR_W'(1) << 32));
+      assume (i_ring_cfg[r].slot_stride[5:0] == '0);
+      assume (i_ring_cfg[r].block_stride[5:0] == '0);
+      assume ((i_ring_cfg[r].slot_stride != '0) &&
+              (i_ring_cfg[r].slot_stride <= STRIDE_W'(STRIDE_MAX)));
+      assume (i_ring_cfg[r].block_stride <= STRIDE_W'(STRIDE_MAX));
+      assume ((i_ring_cfg[r].slots >= 11'd2) && (i_ring_cfg[r].slots <= 11'(SLOTS_MAX)));
+      assume (i_ring_cons[r] < 10'(i_ring_cfg[r].slots));
+    end
+    for (int unsigned r = 1; r < N_RING; r++) begin
+      assume (i_ring_cfg[r].base >=
+              i_ring_cfg[r-1].base + AXI_ADDR_W'(SLOTS_MAX * STRIDE_MAX));
+    end
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (rst_n) begin
+      // header only after every block and every data response of its slot
+      p_no_stray : assert (!aw_stray);
+      if (b_fire && !b_hdr) p_b_data_known : assert (pend[b_ring] != '0);
+
+      // a slot is published only on its header OKAY
+      p_publish_sf : assert ((slot_evt.sf_done & ~(live_r ? hdr_ok_d[N_CAR-1:0] : '0)) == '0);
+      if (slot_evt.prach_slot) p_publish_prach : assert (live_r && (hdr_ok_d[3:2] != '0));
+
+      // flush: quiet once the owed work is done, which is at most DRAIN_CYC
+      if (drained) p_drain : assert (!awvalid && !wvalid);
+      if (i_flush) p_drain_bound : assert (budget <= 12'(DRAIN_CYC));
+
+      // AXI write rules
+      if (wvalid) p_w_burst : assert (wl_level != '0);
+      if (w_fire) p_w_last : assert (wlast == (w_beat == wl_len));
+      if (awvalid) begin
+        p_burst_4k :
+        assert ((awlen < 8'(AXI_MAX_BURST)) && (awaddr[3:0] == '0) &&
+                ((9'(awaddr[11:4]) + 9'(awlen)) < 9'(PAGE_BEATS_4K)));
+        p_aw_fields :
+        assert ((awsize == RXD_SIZE) && (awburst == RXD_INCR) && (awid == AXI_ID_RX) &&
+                (awcache == RXD_CACHE) && (awprot == 3'd0));
+      end
+      if (wvalid) p_w_strb : assert (wstrb == '1);
+      p_in_flight : assert (fl_level <= 5'(RX_MAX_WRITES));
+      p_queues : assert ((cq_level <= 5'd8) && (wl_level <= 5'd8) && (wd_level <= 5'd8));
+      p_bready : assert (bready);
+    end else begin
+      p_reset_quiet : assert (!awvalid && !wvalid && !blk_ready && !beat_ready);
+    end
+  end
+
+  for (genvar r = 0; r < N_RING; r++) begin : g_ring
+    always_comb begin
+      if (rst_n) begin
+        // header only after every block and every data response of its slot
+        if (aw_hdr && (aw_ring == RING_W'(r))) begin
+          p_hdr_after_data :
+          assert (open[r] && complete[r] && !dead[r] && !hdr_sent[r] && (pend[r] == '0));
+        end
+        if (slot_start[r]) p_one_slot : assert ((!open[r] || dead[r]) && (pend[r] == '0));
+
+        // producer index: by one on a header OKAY, in slot order
+        if (b_fire && b_hdr && (b_ring == RING_W'(r))) begin
+          p_hdr_slot : assert (open[r] && (prod[r] == idx[r]));
+        end
+        if (live_r) begin
+          if (clr_d[r]) begin
+            p_prod_clear : assert (prod[r] == '0);
+          end else if (hdr_ok_d[r]) begin
+            p_prod_step : assert ((prod[r] == next_d[r]) && (seq[r] == seq_d[r] + 1'b1));
+          end else begin
+            p_prod_hold : assert ((prod[r] == prod_d[r]) && (seq[r] == seq_d[r]));
+          end
+        end
+
+        // header error: ring stopped, nothing published, no write until restart
+        if (live_r && hdr_err_d[r]) begin
+          p_err_stop :
+          assert ((state[r] == RXR_ERROR) && (prod[r] == prod_d[r]) && (seq[r] == seq_d[r]) &&
+                  !slot_evt.prach_slot && (slot_evt.sf_done == '0));
+        end
+        if (halted[r]) begin
+          p_err_quiet :
+          assert (!slot_start[r] && !((aw_data || aw_hdr) && (aw_ring == RING_W'(r))));
+        end
+      end
+    end
+  end
+
+  // COVER
+  logic flush_work_r;  // writes were outstanding as the flush began
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || !i_flush) begin
+      flush_work_r <= 1'b0;
+    end else if ((owned == '0) && ((fl_level != '0) || (cq_level != '0) || awvalid)) begin
+      flush_work_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_publish : cover (live_r && (hdr_ok_d != '0) && !i_flush);
+      c_err_stop : cover (live_r && (hdr_err_d != '0));
+      c_drain : cover (i_flush && (12'(owned) >= budget) && (fl_level == '0) &&
+                       (u_dut.u_axi.out_cnt_r == '0) && flush_work_r);
+    end
+  end
+
+endmodule
