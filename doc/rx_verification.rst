@@ -111,6 +111,195 @@ Testbench             Reference and cases
 ``tb_prach_occ``      rules, skipped occasions, exhaustion, refused repetitions
 ====================  ======================================================================
 
+Write master proof
+------------------
+
+``formal/rxdma.sby`` checks the write master ``tba_rxdma`` with its intake,
+rings, write buffer and AXI engine as they are in the RTL. The harness
+``formal/tba_rxdma_fv.sv`` drives the block port, the ring ports and the AXI
+slave side freely within the assumptions below, and a bookkeeping model,
+``tba_rxdma_order_model`` (in ``dv/unit/rxdma``), follows the slots, the
+committed bursts and the responses. The model classifies every address
+phase as the oldest committed data burst, as the header of a ring's latest
+slot (the address ``BASE + PROD x SLOT_STRIDE`` taken when the slot started)
+or as stray, and it routes each response to its burst by the address order. It
+reads four signals inside the master: the slot start, the end of each block,
+its antenna, and the commit of each data burst with its address and length.
+
+The properties:
+
+- ``p_hdr_after_data``: a slot's header address goes out only when all four
+  blocks of the slot are in, no flush cut the slot, no earlier header of the
+  slot was sent and every data burst committed for the ring has its
+  response. ``p_one_slot`` holds a ring to one slot at a time,
+  ``p_b_data_known`` allows no data response for a ring without a burst, and
+  ``p_no_stray`` allows no address that is neither a committed burst nor a
+  header of an open slot.
+- ``p_hdr_slot``, ``p_prod_step``, ``p_prod_hold`` and ``p_prod_clear``: the
+  header's response comes while PROD is still the slot's index. PROD moves
+  in the cycle after a header OKAY of its ring, by one modulo SLOTS, with the
+  sequence number, and otherwise only to zero by a clear. ``p_publish_sf`` and
+  ``p_publish_prach`` allow a slot event only after a header OKAY.
+- ``p_err_stop`` and ``p_err_quiet``: in the cycle after a header SLVERR or
+  DECERR the ring is ERROR, PROD and the sequence number are unchanged and no
+  slot event is raised. From then on the ring starts no slot and no address
+  of it goes out until ``i_ring_run`` of that ring rises again.
+- ``p_drain`` and ``p_drain_bound``: in the first cycle of a flush the model
+  counts the work owed (the beats of bursts committed or presented and not
+  yet sent, four beats per header still due, and the address phases still to
+  present) and sets a budget of one cycle per beat, three per address phase
+  and two more. Once the master has had that many cycles of its own in the
+  flush (cycles in which it does not wait for a low AWREADY or WREADY or for
+  a response), it presents neither AW nor W until the flush ends. The budget
+  never exceeds DRAIN_CYC = 128 cycles. At full size at most 81 beats (the
+  64-beat write buffer, the beat in the W register and four headers) and
+  ten address phases (four queued bursts, the one being presented, counted
+  twice in its first cycle, and four headers) can be owed, which gives at
+  most 113.
+- ``p_w_burst`` and ``p_w_last``: no W beat is presented unless an address
+  phase was presented whose burst is not yet complete, and WLAST comes with
+  exactly the last beat of the burst of that address. ``p_burst_4k``,
+  ``p_aw_fields`` and ``p_w_strb``: at most 64 beats, 16-byte aligned, no
+  4 KiB crossing, size 16 bytes, INCR, ID 0, cache 0011, prot 000, full
+  strobes. ``p_in_flight``: at most eight bursts between the AW and the B
+  handshake, and ``p_queues``: at most eight bursts in each of the model's
+  queues. ``p_bready`` and ``p_reset_quiet``: BREADY is high out of reset,
+  and no valid or ready is high in reset.
+
+Assumed of the neighbouring units:
+
+- the packer holds a block record stable until it is taken, gives it the
+  beat count of its job (3N, (7N + 3) / 4, 210, 35, or 0 when lost) and
+  offers the blocks of each ring in antenna order 0 to 3, from antenna 0
+  again after a flush
+- the slave answers with ID 0, and only a burst whose address and last beat
+  were both taken, in order
+
+The sizes are cut down as follows. Symbol blocks have 1 or 2 RBs (2 to 6
+beats), and PRACH blocks are lost, so the PRACH rings make slots with headers
+only. Each ring has two or three slots, strides up to 8 KiB in multiples of
+64 bytes, a base below 4 GiB and at least 24 KiB below the next ring's, and
+a consumer index below SLOTS. The settings do not change after reset, and
+the reset is applied once, in the first cycle. The write buffer's RAM and
+its output registers and the W data register are cut out, since no property
+reads data. The antenna count, the ring count, the queue depths and the
+widths come from the packages and are full size.
+
+Results of ``make formal-rxdma``, whose two tasks run side by side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - wall time
+   * - ``bmc`` (``abc bmc3``), depth 28
+     - FAIL: ``p_err_quiet`` at step 27 on the RTL as it is (case below).
+       Every other property holds through step 26, where the check stops.
+     - 221 s
+   * - ``cover``, depth 28
+     - PASS, 3 of 3 reached: a flush drained with bursts owed at its start
+       (step 21), a header error stop and a published slot (step 26)
+     - 30 s
+
+The cases:
+
+- Stimulus: the run bit of a ring rises in the cycle before a header error
+  response of that ring arrives, for example when software starts a
+  STOPPING ring whose last header is in flight, and a first block of the
+  ring waits at the intake. Expected: the ring goes to ERROR and starts no
+  slot until its run bit rises again, since the rise came before the error.
+  Seen: the ring sees the run level two cycles late, takes that rise as a
+  restart, leaves ERROR in the next cycle and starts the waiting slot
+  (step 27). The register file drops its run bit on ERROR, but only after
+  the ring has left it.
+
+The whole target takes 248 s of CPU, above the three minutes we aim for in
+CI. The check is bounded. k-induction at depth 12 does not close: its base
+case passes, and its induction step fails on ``p_w_last`` from a state the
+design cannot reach (54 s), because the lemmas that tie the model's queues
+to the burst queue, the tag FIFO, the W sequence and the ring phases are not
+written. A PDR run (``abc pdr``) proved 8 of the 47 assertions in
+7 minutes and was stopped. Depth 28 reaches the first published slot of a
+ring, so a second slot of one ring, a full ring and nine bursts in flight
+lie beyond it. The budget of ``p_drain`` is checked only for the work that
+can be owed within that depth.
+
+To check that each property can fail we ran the bounded check on copies of
+the RTL with one line changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - property that fails first, step
+   * - header asked for without waiting for the data responses
+     - ``p_hdr_after_data``, 23
+   * - PROD advanced by a header error response too
+     - ``p_err_stop`` and ``p_prod_hold``, 26
+   * - PROD advanced by two on a header OKAY
+     - ``p_prod_step``, 26
+   * - header error leaves the ring STOPPED instead of ERROR
+     - ``p_err_stop``, 26
+   * - bursts not split at the 4 KiB boundary
+     - ``p_burst_4k``, 18
+   * - W sequence started with no burst loaded
+     - ``p_w_burst``, 2
+   * - WLAST on the first beat of every burst
+     - ``p_w_last``, 16
+   * - slot in DRAIN asks for its header
+     - ``p_hdr_after_data``, 7
+   * - intake commits bursts during a flush
+     - ``p_drain``, 14
+   * - nine bursts allowed in flight
+     - not reached by depth 28, which stops at the ``p_err_quiet`` case at
+       step 27, and caught in simulation (below)
+
+``p_err_quiet`` fails on the RTL as it is. The other properties
+(``p_one_slot``, ``p_no_stray``, ``p_b_data_known``, ``p_hdr_slot``,
+``p_prod_clear``, ``p_publish_sf``, ``p_publish_prach``, ``p_drain_bound``,
+``p_aw_fields``, ``p_w_strb``, ``p_queues``, ``p_bready`` and
+``p_reset_quiet``) were not the first to fail under any of these changes.
+
+Every property also runs as a concurrent assertion in simulation. The
+checker ``tba_rxdma_order_sva`` (in ``dv/unit/rxdma``) instantiates the same
+model, is bound to ``tba_rxdma`` by ``dv/rxtop/tba_rx_binds.sv`` in the
+top-level testbench and by ``dv/unit/rxdma/tba_rxdma_binds.sv`` in the unit
+testbench, and names each assertion ``a_`` where the harness has ``p_``. It
+also asserts the assumptions above as ``a_env_blk_hold``,
+``a_env_blk_beats``, ``a_env_blk_order``, ``a_env_b_due`` and
+``a_env_bid``. The cut-down sizes are not assumed there. With the checker
+bound, the 17 runs of ``tb_rxdma`` and the ``tb_rx_top`` runs ``smoke``,
+``slverr_hdr``, ``slverr_data``, ``ring_full`` and ``relock`` pass in both
+simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - run
+     - assertions that fire first
+   * - nine bursts allowed in flight
+     - ``tb_rxdma:random_s1``
+     - ``a_in_flight`` of the checker and of the RTL in cycle 242,671, one
+       cycle after the testbench's own count
+   * - ERROR left while the run level is high
+     - ``tb_rxdma:errors_s1``
+     - ``a_err_quiet`` in cycle 9,431, about 190 cycles before the
+       testbench finds a write outside every open slot
+   * - ERROR left while the run level is high
+     - ``tb_rx_top:slverr_hdr``
+     - none of the checker. The scoreboard finds the ring not in ERROR at
+       the end of the run.
+   * - intake commits bursts during a flush
+     - ``tb_rxdma:flush_s1``
+     - ``a_drain`` in cycle 32,157, long before the testbench's idle check
+       at the end of the run
+   * - intake commits bursts during a flush
+     - ``tb_rx_top:relock``
+     - none. The run passes, so the relock run does not cut a block in
+       flight.
+
 Mutants
 -------
 
