@@ -1,14 +1,31 @@
+# Receive write master: a slot's header only after its data responses, PROD
+# by one on a header OKAY in slot order, a header error stops its ring and
+# publishes nothing, a flush drains within its budget, and the AXI write rules.
+#
+# The write master is full size. Symbol blocks have 1 or 2 RBs, PRACH blocks
+# are lost, rings have two or three slots and fixed settings, and no data is
+# kept. The packer and the slave are constrained as the checker
+# tba_rxdma_order_sva asserts them in simulation.
+#
+# prove: k-induction at depth 5 with lemmas, for the AXI write rules only.
+# bmc: every property to depth 28. p_err_quiet fails at step 27 (a run rise in
+#   the cycle before a header error restarts the ring).
+# cover: a published slot, a header error stop and a flush drain.
 [tasks]
+prove
 bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 5
 bmc: mode bmc
 bmc: depth 28
 cover: mode cover
 cover: depth 28
 
 [engines]
+prove: smtbmc bitwuzla
 bmc: abc bmc3
 cover: smtbmc yices
 
@@ -17,6 +34,9 @@ read_slang -D FORMAL -D SYNTHESIS tba_pkg.sv tba_rx_pkg.sv tba_rxdma_pkg.sv tba_
 cutpoint -blackbox
 cutpoint tba_rxdma_fv/u_dut.u_axi.w_data_r tba_rxdma_fv/u_dut.u_wbuf.out_r
 prep -top tba_rxdma_fv
+prove: chformal -remove tba_rxdma_fv/g_ring* tba_rxdma_fv/p_no_stray tba_rxdma_fv/p_b_data_known tba_rxdma_fv/p_publish* tba_rxdma_fv/p_drain* tba_rxdma_fv/p_queues
+bmc: chformal -remove tba_rxdma_fv/h_* tba_rxdma_fv/g_lem_*
+cover: chformal -remove tba_rxdma_fv/h_* tba_rxdma_fv/g_lem_*
 
 [files]
 ../rtl/tba_pkg.sv

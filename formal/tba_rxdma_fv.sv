@@ -346,6 +346,158 @@ module tba_rxdma_fv
     end
   end
 
+  // INDUCTION LEMMAS
+  // They tie the model's queues to the AXI engine and the intake's burst to
+  // its ring, for the AXI rules proved by induction.
+  localparam logic [2:0] IN_IDLE = 3'd0;  // intake states by value
+  localparam logic [2:0] IN_DECIDE = 3'd2;
+  localparam logic [2:0] IN_ADDR = 3'd3;
+  localparam logic [2:0] IN_LEN = 3'd4;
+  localparam logic [2:0] IN_STREAM = 3'd5;
+
+  logic    [ 2:0] in_state;
+  rx_blk_t        held;
+  logic    [12:0] held_rb;
+  logic    [12:0] held_exp;
+  logic           w_end_held;  // last beat presented, W sequence already on the next burst
+
+  assign in_state   = u_dut.u_in.state_r;
+  assign held       = u_dut.u_in.blk_r;
+  assign held_rb    = 13'(held.job.n_rb);
+  assign w_end_held = u_dut.u_axi.w_valid_r && u_dut.u_axi.w_last_r;
+
+  always_comb begin
+    if (held.job.lost) begin
+      held_exp = '0;
+    end else if (held.job.prach) begin
+      held_exp = (held.job.n_rb[2:0] == 3'd4) ? 13'd35 : 13'd210;
+    end else if (held.job.comp) begin
+      held_exp = ((held_rb << 3) - held_rb + 13'd3) >> 2;
+    end else begin
+      held_exp = (held_rb << 1) + held_rb;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // address, tag and W queues against the model
+      h_levels :
+      assert ((wl_level <= 5'd8) && (wd_level <= 5'd8) && (fl_level <= 5'd8) &&
+              (u_dut.u_axi.wq_level_r <= 4'd8) && (u_dut.u_axi.out_cnt_r <= 4'd8));
+      h_ptrs :
+      assert ((u_dut.u_axi.wq_wr_r - u_dut.u_axi.wq_rd_r == u_dut.u_axi.wq_level_r[2:0]) &&
+              (u_model.wl_wr_r - u_model.wl_rd_r == wl_level[2:0]) &&
+              (u_model.fl_wr_r - u_model.fl_rd_r == fl_level[2:0]) &&
+              (u_dut.u_axi.bq_wr_r - u_dut.u_axi.bq_rd_r == u_dut.u_axi.bq_level_r[1:0]));
+      h_out : assert (u_dut.u_axi.out_cnt_r == 4'(fl_level) + 4'(u_dut.u_axi.aw_valid_r));
+      h_tq_ptr :
+      assert ((u_dut.u_axi.tq_rd_r == u_model.fl_rd_r) &&
+              (u_dut.u_axi.tq_wr_r == u_model.fl_wr_r + 3'(u_dut.u_axi.aw_valid_r)));
+      h_wq_ptr :
+      assert ((u_dut.u_axi.wq_level_r + 4'(w_end_held) == 4'(wl_level) + 4'(aw_new)) &&
+              (u_dut.u_axi.wq_wr_r == u_model.wl_wr_r + 3'(aw_new)) &&
+              (u_dut.u_axi.wq_rd_r == u_model.wl_rd_r + 3'(w_end_held)));
+      h_pres : assert (5'(fl_level) + 5'(awvalid) == 5'(wl_level) + 5'(wd_level) + 5'(aw_new));
+      if (awvalid) h_aw_len : assert (u_dut.u_axi.aw_len_r == awlen);
+      if (aw_new) h_wq_new : assert (u_dut.u_axi.wq_r[u_model.wl_wr_r].len == awlen);
+
+      // W beat count
+      if (w_end_held) begin
+        h_w_idx_end : assert ((u_dut.u_axi.w_idx_r == '0) && (w_beat == wl_len));
+      end else begin
+        h_w_idx : assert (u_dut.u_axi.w_idx_r == w_beat + 8'(u_dut.u_axi.w_valid_r));
+      end
+      if (u_dut.u_axi.w_valid_r) begin
+        h_w_valid : assert ((wl_level != '0) && (u_dut.u_axi.w_last_r == (w_beat == wl_len)));
+      end
+      if (wl_level != '0) h_w_beat : assert (w_beat <= wl_len);
+      if (wl_level == '0) h_w_beat_idle : assert (w_beat == '0);
+
+      // intake burst shape
+      if (in_state != IN_IDLE) begin
+        h_held :
+        assert ((held.beats == held_exp) &&
+                (held.job.prach ? held.job.lost :
+                 ((held.job.n_rb == 7'd1) || (held.job.n_rb == 7'd2))));
+      end
+      if ((in_state == IN_DECIDE) || (in_state == IN_ADDR)) begin
+        h_in_wait : assert (u_dut.u_in.left_r == held.beats);
+      end
+      if ((in_state == IN_LEN) || (in_state == IN_STREAM)) begin
+        h_in_left :
+        assert ((u_dut.u_in.left_r != '0) && !held.job.lost && (u_dut.u_in.addr_r[3:0] == '0));
+      end
+      if (in_state == IN_STREAM) begin
+        h_in_len :
+        assert ((u_dut.u_in.len_r != '0) && (u_dut.u_in.len_r <= 7'd64) &&
+                (u_dut.u_in.cnt_r < u_dut.u_in.len_r) &&
+                (13'(u_dut.u_in.len_r - u_dut.u_in.cnt_r) <= u_dut.u_in.left_r) &&
+                ((9'(u_dut.u_in.addr_r[11:4]) + 9'(u_dut.u_in.len_r)) <= 9'd256));
+      end
+      if (u_dut.u_axi.aw_valid_r) begin
+        h_aw_ok :
+        assert ((u_dut.u_axi.aw_len_r < 8'd64) && (u_dut.u_axi.aw_addr_r[3:0] == '0) &&
+                ((9'(u_dut.u_axi.aw_addr_r[11:4]) + 9'(u_dut.u_axi.aw_len_r)) < 9'd256));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 8; i++) begin : g_lem_wq
+    logic [2:0] offset;
+
+    assign offset = 3'(i) - u_model.wl_rd_r;
+
+    always_comb begin
+      if (rst_n && (5'(offset) < wl_level)) begin
+        h_wq_len : assert (u_dut.u_axi.wq_r[i].len == u_model.wl_r[i]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < BQ_DEPTH; i++) begin : g_lem_bq
+    logic   [1:0] offset;
+    burst_t       entry;
+
+    assign offset = 2'(i) - u_dut.u_axi.bq_rd_r;
+    assign entry  = u_dut.u_axi.bq_r[i];
+
+    always_comb begin
+      if (rst_n && (3'(offset) < u_dut.u_axi.bq_level_r)) begin
+        h_bq_shape :
+        assert ((entry.len < 8'd64) && (entry.addr[3:0] == '0) &&
+                ((9'(entry.addr[11:4]) + 9'(entry.len)) < 9'd256));
+      end
+    end
+  end
+
+  for (genvar r = 0; r < N_RING; r++) begin : g_lem_ring
+    slot_phase_e phase;
+    logic        addr_wait;  // first block of the ring still in its address steps
+    logic        in_ring;
+
+    assign phase     = u_dut.g_ring[r].u_ring.phase_r;
+    assign in_ring   = (u_dut.u_in.ring == RING_W'(r));
+    assign addr_wait = (in_state == IN_ADDR) && in_ring && u_dut.u_in.first;
+
+    always_comb begin
+      if (rst_n) begin
+        h_phase : assert (phase <= SL_DRAIN);
+        if (u_dut.g_ring[r].u_ring.fill_open_r && u_dut.g_ring[r].u_ring.fill_keep_r) begin
+          h_fill_open : assert (phase == SL_FILL);
+        end
+        if ((in_state >= IN_ADDR) && (in_state <= IN_STREAM) && in_ring) begin
+          h_in_fill :
+          assert ((phase == SL_FILL) && u_dut.g_ring[r].u_ring.fill_keep_r &&
+                  (u_dut.g_ring[r].u_ring.fill_ant_r == u_dut.u_in.ant + 1'b1) &&
+                  (u_dut.g_ring[r].u_ring.fill_open_r == (u_dut.u_in.ant != 2'(N_ANT - 1))));
+        end
+        if ((phase == SL_WAIT) || (phase == SL_HDR) || ((phase == SL_FILL) && !addr_wait)) begin
+          h_slot_addr : assert (u_dut.g_ring[r].u_ring.slot_addr_r[5:0] == '0);
+        end
+      end
+    end
+  end
+
   // COVER
   logic flush_work_r;  // writes were outstanding as the flush began
 
