@@ -185,7 +185,7 @@ its output registers and the W data register are cut out, since no property
 reads data. The antenna count, the ring count, the queue depths and the
 widths come from the packages and are full size.
 
-Results of ``make formal-rxdma``, whose two tasks run side by side:
+Results of ``make formal-rxdma``, whose three tasks run side by side:
 
 .. list-table::
    :header-rows: 1
@@ -193,14 +193,20 @@ Results of ``make formal-rxdma``, whose two tasks run side by side:
    * - task
      - result
      - wall time
+   * - ``prove``, k-induction at depth 5
+     - PASS, unbounded, for the AXI write rules only (``p_w_burst``,
+       ``p_w_last``, ``p_burst_4k``, ``p_w_strb``, ``p_in_flight``,
+       ``p_bready``, ``p_reset_quiet``). ``p_aw_fields`` holds by
+       construction, since the fields are constants.
+     - 4 s
    * - ``bmc`` (``abc bmc3``), depth 28
      - FAIL: ``p_err_quiet`` at step 27 on the RTL as it is (case below).
        Every other property holds through step 26, where the check stops.
-     - 221 s
+     - 234 s
    * - ``cover``, depth 28
      - PASS, 3 of 3 reached: a flush drained with bursts owed at its start
        (step 21), a header error stop and a published slot (step 26)
-     - 30 s
+     - 48 s
 
 The cases:
 
@@ -214,19 +220,25 @@ The cases:
   (step 27). The register file drops its run bit on ERROR, but only after
   the ring has left it.
 
-The whole target takes 248 s of CPU, above the three minutes we aim for in
-CI. The check is bounded. k-induction at depth 12 does not close: its base
-case passes, and its induction step fails on ``p_w_last`` from a state the
-design cannot reach (54 s), because the lemmas that tie the model's queues
-to the burst queue, the tag FIFO, the W sequence and the ring phases are not
-written. A PDR run (``abc pdr``) proved 8 of the 47 assertions in
-7 minutes and was stopped. Depth 28 reaches the first published slot of a
-ring, so a second slot of one ring, a full ring and nine bursts in flight
-lie beyond it. The budget of ``p_drain`` is checked only for the work that
+The whole target takes 274 s of CPU, above the three minutes we aim for
+in CI, nearly all of it in ``bmc``. The induction of the AXI rules needs
+lemmas (``h_*`` in the harness): the model's address, W and response queues
+against the AXI engine's tag FIFO, W sequence and burst count, the W beat
+count, the shape of every queued burst and of the intake's burst in
+progress, the held block record, and the intake's block against its ring's
+fill state and slot address. The header order, PROD, header error and drain
+properties are bounded only. Their induction needs lemmas that tie the
+model's slots to the ring phases and the tag FIFO entries, which are not
+written. Without them k-induction at depth 12 fails in its induction step
+from states the design cannot reach, and a PDR run (``abc pdr``) proved 8
+of the 47 assertions in 7 minutes and was stopped. Depth 28 reaches the
+first published slot of a ring, so a second slot of one ring, a full ring
+and nine bursts in flight lie beyond it. The budget of ``p_drain`` is checked only for the work that
 can be owed within that depth.
 
 To check that each property can fail we ran the bounded check on copies of
-the RTL with one line changed:
+the RTL with one line changed, and the changes to the AXI engine and the
+intake also against ``prove``:
 
 .. list-table::
    :header-rows: 1
@@ -242,18 +254,20 @@ the RTL with one line changed:
    * - header error leaves the ring STOPPED instead of ERROR
      - ``p_err_stop``, 26
    * - bursts not split at the 4 KiB boundary
-     - ``p_burst_4k``, 18
+     - ``p_burst_4k``, 18, and in ``prove`` the induction fails on
+       ``h_in_len``
    * - W sequence started with no burst loaded
-     - ``p_w_burst``, 2
+     - ``p_w_burst``, 2, also in the base case of ``prove``
    * - WLAST on the first beat of every burst
-     - ``p_w_last``, 16
+     - ``p_w_last``, 16, and in ``prove`` the induction fails on ``p_w_last``
    * - slot in DRAIN asks for its header
      - ``p_hdr_after_data``, 7
    * - intake commits bursts during a flush
      - ``p_drain``, 14
    * - nine bursts allowed in flight
      - not reached by depth 28, which stops at the ``p_err_quiet`` case at
-       step 27, and caught in simulation (below)
+       step 27. In ``prove`` the induction fails on ``h_levels``, the bound
+       of bursts in flight, and simulation catches it (below).
 
 ``p_err_quiet`` fails on the RTL as it is. The other properties
 (``p_one_slot``, ``p_no_stray``, ``p_b_data_known``, ``p_hdr_slot``,
@@ -265,7 +279,8 @@ Every property also runs as a concurrent assertion in simulation. The
 checker ``tba_rxdma_order_sva`` (in ``dv/unit/rxdma``) instantiates the same
 model, is bound to ``tba_rxdma`` by ``dv/rxtop/tba_rx_binds.sv`` in the
 top-level testbench and by ``dv/unit/rxdma/tba_rxdma_binds.sv`` in the unit
-testbench, and names each assertion ``a_`` where the harness has ``p_``. It
+testbench, and names each assertion ``a_`` where the harness has ``p_``.
+The induction lemmas are not carried over. It
 also asserts the assumptions above as ``a_env_blk_hold``,
 ``a_env_blk_beats``, ``a_env_blk_order``, ``a_env_b_due`` and
 ``a_env_bid``. The cut-down sizes are not assumed there. With the checker
