@@ -1,4 +1,3 @@
-// Bookkeeping of the receive write master's slots, bursts and responses, shared by its proof and its checker.
 module tba_rxdma_order_model
   import tba_pkg::*;
   import tba_rx_pkg::*;
