@@ -124,8 +124,9 @@ SYN_SDC  := syn/tba.sdc
 
 # Each block is synthesized alone and its storage counted against 1.1 Mbit:
 # the requirements' limit for the downlink block, and the receive block's own
-# budget. The report is written to a file first, so that its exit status is
-# the rule's.
+# budget. The report also splits the storage by unit and RAM wrapper from the
+# netlist. It is written to a file first, so that its exit status is the
+# rule's.
 synth: $(addprefix synth-block-,$(BLOCKS))
 
 synth-block-%: SYN_TOP = $*
@@ -138,7 +139,7 @@ synth-block-%:
 	@$(SYN_SUMMARY)
 	verilator --json-only --top-module $* -Mdir $(SYN_OUT)/tree -f $(MODEL_LIST) -f $(SYN_LIST)
 	$(PYTHON) scripts/storage_report.py --tree $(SYN_OUT)/tree/V$*.tree.json \
-	    --cells $(SYN_OUT)/cells.txt --top $* --limit 1100000 \
+	    --cells $(SYN_OUT)/cells.txt --netlist $(SYN_OUT)/$*.v --top $* --limit 1100000 \
 	    > $(SYN_OUT)/storage.txt; status=$$?; cat $(SYN_OUT)/storage.txt; exit $$status
 
 # IMPLEMENTATION (unit synthesis, layout, equivalence, gate-level tests; rules in tools/flow.mk)
