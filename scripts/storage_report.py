@@ -165,8 +165,8 @@ def unit_report(top, cells, params, netlist, flop_count, macro_count, macro_desi
                 continue
             info = params[wrapper]
             key = (INDEX.sub("[*]", path[len(name) + 1:]), info["origName"], info["DEPTH"], info["WIDTH"])
-            count, macro_bits, flop_sum = groups.get(key, (0, 0, 0))
-            groups[key] = (count + 1, macro_bits + designed_macro_bits(info), flop_sum + flop_bits[path])
+            count, macro_bits, flop_sum, _ = groups.get(key, (0, 0, 0, path))
+            groups[key] = (count + 1, macro_bits + designed_macro_bits(info), flop_sum + flop_bits[path], path)
         unit_macro = sum(group[1] for group in groups.values())
         unit_flops = flop_bits[name] + sum(group[2] for group in groups.values())
         unit_macro_sum += unit_macro
@@ -174,13 +174,14 @@ def unit_report(top, cells, params, netlist, flop_count, macro_count, macro_desi
         rows.append([name, params.get(module, {}).get("origName", module), "", "",
                      f"{unit_macro:,}", f"{unit_flops:,}", f"{unit_macro + unit_flops:,}"])
         ordered = sorted(groups.items(), key=lambda item: (-(item[1][1] + item[1][2]), item[0]))
-        for (path, wrapper, depth, width), (count, macro_bits, flop_sum) in ordered:
-            rows.append([f"  {path}", wrapper, f"{depth} x {width}", str(count),
+        # A wrapper that stands alone keeps its own indices
+        for (pattern, wrapper, depth, width), (count, macro_bits, flop_sum, path) in ordered:
+            rows.append([path if count == 1 else f"{name}.{pattern}", wrapper, f"{depth} x {width}", str(count),
                          f"{macro_bits:,}", f"{flop_sum:,}", f"{macro_bits + flop_sum:,}"])
         if groups:
-            rows.append(["  other flip-flops", "", "", "", "0", f"{flop_bits[name]:,}", f"{flop_bits[name]:,}"])
+            rows.append([f"{name}, other flip-flops", "", "", "", "0", f"{flop_bits[name]:,}", f"{flop_bits[name]:,}"])
     if flop_bits[None]:
-        rows.append([f"{top} itself", "", "", "", "0", f"{flop_bits[None]:,}", f"{flop_bits[None]:,}"])
+        rows.append(["outside the units", "", "", "", "0", f"{flop_bits[None]:,}", f"{flop_bits[None]:,}"])
     rows.append(["total", "", "", "", f"{unit_macro_sum:,}", f"{unit_flop_sum:,}",
                  f"{unit_macro_sum + unit_flop_sum:,}"])
 
