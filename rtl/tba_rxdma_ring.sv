@@ -68,7 +68,6 @@ module tba_rxdma_ring
   logic        [STRIDE_W-1:0] bs_r;
   logic        [STRIDE_W-1:0] bs_d_r;
   logic        [         1:0] run_d_r;
-  logic                       run_prev_r;
 
   always_ff @(posedge i_clk) begin
     bs3_r    <= (STRIDE_W + 2)'(i_cfg.block_stride) + ((STRIDE_W + 2)'(i_cfg.block_stride) << 1);
@@ -80,11 +79,9 @@ module tba_rxdma_ring
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_d_r    <= '0;
-      run_prev_r <= 1'b0;
+      run_d_r <= '0;
     end else begin
-      run_d_r    <= {run_d_r[0], i_run};
-      run_prev_r <= run_d_r[1];
+      run_d_r <= {run_d_r[0], i_run};
     end
   end
 
@@ -158,6 +155,23 @@ module tba_rxdma_ring
 
   assign hdr_ok  = i_b_hdr && !i_b_err;
   assign hdr_err = i_b_hdr && i_b_err;
+
+  // RESTART FROM ERROR
+  // The run level arrives two cycles late, so a rise written just before a
+  // header error would still look like a restart once the ring is in ERROR.
+  // A restart therefore needs the level seen low inside ERROR first, which
+  // the register file gives from the cycle after the error.
+  logic err_run_low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_run_low_r <= 1'b0;
+    end else if (hdr_err) begin
+      err_run_low_r <= 1'b0;
+    end else if (state_r == RXR_ERROR && !run_d_r[1]) begin
+      err_run_low_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,7 +254,7 @@ module tba_rxdma_ring
           RXR_STOPPED:  if (run_d_r[1]) state_r <= RXR_RUNNING;
           RXR_RUNNING:  if (!run_d_r[1]) state_r <= RXR_STOPPING;
           RXR_STOPPING: if (phase_r == SL_IDLE) state_r <= RXR_STOPPED;
-          default:      if (run_d_r[1] && !run_prev_r) state_r <= RXR_RUNNING;
+          default:      if (run_d_r[1] && err_run_low_r) state_r <= RXR_RUNNING;
         endcase
       end
     end
