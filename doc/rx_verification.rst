@@ -221,28 +221,31 @@ Results of ``make formal-rxdma``, whose three tasks run side by side:
        construction, since the fields are constants.
      - 4 s
    * - ``bmc`` (``abc bmc3``), depth 28
-     - FAIL: ``p_err_quiet`` at step 27 on the RTL as it is (case below).
-       Every other property holds through step 26, where the check stops.
-     - 234 s
+     - PASS, every property through step 28. Before the restart fix below,
+       ``p_err_quiet`` failed at step 27.
+     - 234 to 250 s
    * - ``cover``, depth 28
      - PASS, 3 of 3 reached: a flush drained with bursts owed at its start
        (step 21), a header error stop and a published slot (step 26)
      - 48 s
 
-The cases:
+The bounded check found one fault of the RTL, since fixed:
 
 - Stimulus: the run bit of a ring rises in the cycle before a header error
   response of that ring arrives, for example when software starts a
   STOPPING ring whose last header is in flight, and a first block of the
   ring waits at the intake. Expected: the ring goes to ERROR and starts no
   slot until its run bit rises again, since the rise came before the error.
-  Seen: the ring sees the run level two cycles late, takes that rise as a
-  restart, leaves ERROR in the next cycle and starts the waiting slot
+  Seen: the ring saw the run level two cycles late, took that rise as a
+  restart, left ERROR in the next cycle and started the waiting slot
   (step 27). The register file drops its run bit on ERROR, but only after
-  the ring has left it.
+  the ring had left it.
+- Fix: a ring in ERROR restarts only once it has seen the delayed run level
+  low inside ERROR, which the register file gives from the cycle after the
+  error. A rise written before the error therefore no longer counts.
 
-The whole target takes 274 s of CPU, above the three minutes we aim for
-in CI, nearly all of it in ``bmc``. The induction of the AXI rules needs
+The whole target takes 274 to 291 s of CPU, above the three minutes we aim
+for in CI, nearly all of it in ``bmc``. The induction of the AXI rules needs
 lemmas (``h_*`` in the harness): the model's address, W and response queues
 against the AXI engine's tag FIFO, W sequence and burst count, the W beat
 count, the shape of every queued burst and of the intake's burst in
@@ -286,11 +289,11 @@ intake also against ``prove``:
    * - intake commits bursts during a flush
      - ``p_drain``, 14
    * - nine bursts allowed in flight
-     - not reached by depth 28, which stops at the ``p_err_quiet`` case at
-       step 27. In ``prove`` the induction fails on ``h_levels``, the bound
-       of bursts in flight, and simulation catches it (below).
+     - not reached by depth 28. In ``prove`` the induction fails on
+       ``h_levels``, the bound of bursts in flight, and simulation catches
+       it (below).
 
-``p_err_quiet`` fails on the RTL as it is. The other properties
+The other properties
 (``p_one_slot``, ``p_no_stray``, ``p_b_data_known``, ``p_hdr_slot``,
 ``p_prod_clear``, ``p_publish_sf``, ``p_publish_prach``, ``p_drain_bound``,
 ``p_aw_fields``, ``p_w_strb``, ``p_queues``, ``p_bready`` and
