@@ -84,7 +84,10 @@ A symbol's saturated status on an antenna must be set when a model value
 lies beyond the 16-bit range by more than its B_k, or, compressed, above
 32,703.5 by more than B_k (the packer saturates from 32,704). It must be
 clear when every model value stays inside those limits by more than its
-B_k. Between the two either is accepted.
+B_k and no value of the symbol inside the FFT came near the FFT's own range.
+Between the two either is accepted. A value can saturate inside the FFT
+while the symbol's bins end up in range, because later stages shift, and
+the status is then set, as the slot format defines it.
 
 Compressed RBs
 ~~~~~~~~~~~~~~
