@@ -651,6 +651,8 @@ module tb_rxdma;
   int  w_lasts;
   longint last_b_t;
   int  aw_stall_pct, w_stall_pct, lat_min, lat_max, lat_long_pct, data_err_pct;
+  bit  hdr_slverr;        // header errors answered SLVERR only
+  int  n_aw_ring[N_RING]; // bursts by ring region
 
   job_c   in_job;
   int     in_beat;
@@ -862,6 +864,7 @@ module tb_rxdma;
       slot_c s;
       a.addr = longint'(awaddr);
       a.len = int'(awlen) + 1;
+      if (a.addr >= REGION && a.addr < REGION * (N_RING + 1)) n_aw_ring[a.addr/REGION-1]++;
       if (awsize != 3'd4 || awburst != 2'b01 || awid != '0 || awcache != 4'b0011 || awprot != 3'd0)
         fail($sformatf("AW attributes size %0d burst %0d id %0d cache %b prot %0d", awsize, awburst, awid, awcache, awprot));
       if (a.len > 64) fail($sformatf("burst of %0d beats", a.len));
@@ -940,7 +943,8 @@ module tb_rxdma;
       if (b.t <= last_b_t) b.t = last_b_t + 1;
       last_b_t = b.t;
       b.err = a.err;
-      b.resp = a.err ? ($urandom_range(1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR) : AXI_RESP_OKAY;
+      b.resp = a.err ? (((hdr_slverr && a.hdr) || $urandom_range(1)) ? AXI_RESP_SLVERR : AXI_RESP_DECERR) :
+                       AXI_RESP_OKAY;
       b.hdr = a.hdr;
       b.ant = a.ant;
       b.slot = a.slot;
@@ -1455,6 +1459,119 @@ module tb_rxdma;
     if (n_pub_ring[0] != 1100) fail($sformatf("%0d slots published", n_pub_ring[0]));
   endtask
 
+  // RUN of a STOPPING ring raised from one cycle before to two cycles after
+  // the SLVERR of its last header, with the next slot's first block waiting in
+  // the write master or offered just after the error. RUN reads 0 from the
+  // cycle after the ring enters ERROR, so every one of these writes is lost
+  // and the ring must hold ERROR until a later RUN write.
+  task automatic test_err_run_race();
+    job_c js_a[4];
+    job_c js_c[4];
+    job_c js_d[4];
+    default_cfg();
+    src_direct = 1'b1;
+    car_rb = '{25, 25};
+    lost_pct = 0;
+    lat_long_pct = 100;
+    lat_min = 24;
+    lat_max = 60;
+    hdr_slverr = 1'b1;
+    start_rings(4'b0001);
+    for (int run_off = -1; run_off <= 2; run_off++) begin
+      for (int blk_off = -1; blk_off <= 3; blk_off++) begin
+        string  where = $sformatf("RUN at %0d, next block at %0d", run_off, blk_off);
+        slot_c  err_s;
+        longint t_err = -1;
+        bit     c_sent = 1'b0;
+        int     aw_seen;
+        int     pub_seen;
+        int     err_idx;
+
+        // slot whose header fails
+        make_slot_jobs(0, js_a);
+        make_slot_jobs(0, js_c);
+        make_slot_jobs(0, js_d);
+        hdr_err_next[0] = 1'b1;
+        pub_seen = n_pub_ring[0];
+        for (int a = 0; a < 4; a++) direct_block(js_a[a], 1'b0);
+        err_s = js_a[0].slot;
+        if (err_s == null || !err_s.accepted) begin
+          fail($sformatf("%s: slot with the failing header not started", where));
+          return;
+        end
+        err_idx = err_s.idx;
+        set_run(0, 1'b0);
+        if (state_m[0] != RXR_STOPPING) fail($sformatf("%s: ring 0 not stopping", where));
+
+        fork
+          // next slot
+          begin
+            if (blk_off >= 0) begin
+              do @(negedge clk); while (t_err < 0 || cycle < t_err + blk_off);
+              direct_block(js_c[0], 1'b1);
+            end else begin
+              direct_block(js_c[0], 1'b0);
+            end
+            for (int a = 1; a < 4; a++) direct_block(js_c[a], 1'b0);
+            c_sent = 1'b1;
+          end
+          // RUN write and the ERROR override of the register file
+          begin
+            do begin
+              @(negedge clk);
+              foreach (b_q[i]) if (b_q[i].hdr && b_q[i].slot == err_s) t_err = b_q[i].t;
+            end while (t_err < 0);
+            if (cycle >= t_err + run_off) fail($sformatf("%s: header response too early", where));
+            while (cycle < t_err + run_off) @(negedge clk);
+            if (run_off < 2) ring_run[0] = 1'b1;
+            while (cycle < t_err + 2) @(negedge clk);
+            ring_run[0] = 1'b0;
+          end
+          // ERROR from the cycle after the response, and no burst of ring 0
+          begin
+            do @(negedge clk); while (t_err < 0 || cycle <= t_err);
+            aw_seen = n_aw_ring[0];
+            while (!c_sent || cycle < t_err + 64) begin
+              if (ring_state[0] != RXR_ERROR) begin
+                fail($sformatf("%s: ring 0 state %0d %0d cycles after the header error", where, ring_state[0],
+                               cycle - t_err));
+                break;
+              end
+              @(negedge clk);
+            end
+          end
+        join
+
+        wait_idle();
+        if (state_m[0] != RXR_ERROR) fail($sformatf("%s: model ring 0 not in ERROR", where));
+        check_states(where);
+        if (n_aw_ring[0] != aw_seen) fail($sformatf("%s: %0d bursts of ring 0 after the header error", where,
+                                                     n_aw_ring[0] - aw_seen));
+        if (js_c[0].slot == null || js_c[0].slot.accepted) fail($sformatf("%s: next slot started in ERROR", where));
+        if (prod_m[0] != err_idx || int'(ring_prod[0]) != err_idx)
+          fail($sformatf("%s: PROD %0d, expected %0d", where, ring_prod[0], err_idx));
+        if (err_slot_m[0] != err_idx || int'(ring_err_slot[0]) != err_idx)
+          fail($sformatf("%s: error slot %0d, expected %0d", where, ring_err_slot[0], err_idx));
+        if (n_pub_ring[0] != pub_seen) fail($sformatf("%s: slot published across the header error", where));
+
+        // later RUN write, then the held slot goes to the failed index
+        set_run(0, 1'b1);
+        check_states($sformatf("%s, restart", where));
+        for (int a = 0; a < 4; a++) direct_block(js_d[a], 1'b0);
+        wait_idle();
+        if (js_d[0].slot == null || !js_d[0].slot.accepted || js_d[0].slot.idx != err_idx)
+          fail($sformatf("%s: slot after the restart not written at index %0d", where, err_idx));
+        if (n_pub_ring[0] != pub_seen + 1)
+          fail($sformatf("%s: %0d slots published after the restart", where, n_pub_ring[0] - pub_seen));
+        check_counts(where);
+        consume(0, int'(ring_cfg[0].slots));
+      end
+    end
+    @(negedge clk);
+    src_direct = 1'b0;
+    if (n_hdr_err != 20) fail($sformatf("%0d header errors", n_hdr_err));
+  endtask
+
   // WATCHDOG
   initial begin
     longint limit;
@@ -1488,6 +1605,7 @@ module tb_rxdma;
     lat_max = LAT_MAX;
     lat_long_pct = 20;
     data_err_pct = 0;
+    hdr_slverr = 1'b0;
     consumer_gap = 200;
     prach_pct = 25;
     lost_pct = 5;
@@ -1520,6 +1638,7 @@ module tb_rxdma;
       "flush": test_flush();
       "reset": test_reset();
       "wrap": test_wrap();
+      "err_run_race": test_err_run_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
