@@ -1463,12 +1463,13 @@ module tb_rxdma;
   // the SLVERR of its last header, with the next slot's first block waiting in
   // the write master or offered just after the error. RUN reads 0 from the
   // cycle after the ring enters ERROR, so every one of these writes is lost
-  // and the ring must hold ERROR until a later RUN write.
+  // and the ring must hold ERROR until a later RUN write. Each case starts
+  // from reset, so that one failing case leaves the others clean.
   task automatic test_err_run_race();
     job_c js_a[4];
     job_c js_c[4];
     job_c js_d[4];
-    default_cfg();
+    int   n_bad = 0;
     src_direct = 1'b1;
     car_rb = '{25, 25};
     lost_pct = 0;
@@ -1476,7 +1477,6 @@ module tb_rxdma;
     lat_min = 24;
     lat_max = 60;
     hdr_slverr = 1'b1;
-    start_rings(4'b0001);
     for (int run_off = -1; run_off <= 2; run_off++) begin
       for (int blk_off = -1; blk_off <= 3; blk_off++) begin
         string  where = $sformatf("RUN at %0d, next block at %0d", run_off, blk_off);
@@ -1486,6 +1486,12 @@ module tb_rxdma;
         int     aw_seen;
         int     pub_seen;
         int     err_idx;
+        int     errors_before = n_errors;
+
+        do_reset(4);
+        rst_n = 1'b1;
+        default_cfg();
+        start_rings(4'b0001);
 
         // slot whose header fails
         make_slot_jobs(0, js_a);
@@ -1497,7 +1503,8 @@ module tb_rxdma;
         err_s = js_a[0].slot;
         if (err_s == null || !err_s.accepted) begin
           fail($sformatf("%s: slot with the failing header not started", where));
-          return;
+          n_bad++;
+          continue;
         end
         err_idx = err_s.idx;
         set_run(0, 1'b0);
@@ -1564,11 +1571,13 @@ module tb_rxdma;
         if (n_pub_ring[0] != pub_seen + 1)
           fail($sformatf("%s: %0d slots published after the restart", where, n_pub_ring[0] - pub_seen));
         check_counts(where);
-        consume(0, int'(ring_cfg[0].slots));
+        if (n_errors != errors_before) n_bad++;
+        $display("tb_rxdma: %s: %0s", where, (n_errors == errors_before) ? "ok" : "FAILED");
       end
     end
     @(negedge clk);
     src_direct = 1'b0;
+    if (n_bad != 0) fail($sformatf("%0d of 20 cases failed", n_bad));
     if (n_hdr_err != 20) fail($sformatf("%0d header errors", n_hdr_err));
   endtask
 
