@@ -241,6 +241,32 @@ The cases:
   (step 27). The register file drops its run bit on ERROR, but only after
   the ring has left it.
 
+The unit run ``tb_rxdma:err_run_race`` drives this case in simulation. Ring
+0 is stopped with its last header in flight and that header is answered
+SLVERR. RUN is raised one cycle before the response, in its cycle, or one or
+two cycles after it, and the testbench lowers RUN from the second cycle
+after the response as the register file does, so the last of these writes
+is lost. The next slot's first block either waits at the intake or arrives
+zero to three cycles after the response. Each of the 20 cases starts from
+reset and checks that:
+
+- the ring reads ERROR in every cycle from the one after the response,
+- no burst of the ring goes out and the waiting slot is dropped, since the
+  ring is not running,
+- PROD and RING_ERR_SLOT hold the failed slot's index,
+- a later RUN write restarts the ring, and the next slot is written at the
+  failed index and published.
+
+On the current RTL the cases with RUN raised one cycle before the response
+or two cycles after it pass, and the ten with RUN raised in the response's
+cycle or one cycle after it fail. The delayed run level is still low when
+the ring enters ERROR and rises a cycle later, so the ring restarts three
+or four cycles after the response and, when the first block arrives late
+enough, writes and publishes the next slot. With the former restart rule
+(a rise of the delayed run level) on a copy of the RTL, the cases with RUN
+raised one cycle before the response fail as well, with the ring running
+two cycles after the response.
+
 The whole target takes 274 s of CPU, above the three minutes we aim for
 in CI, nearly all of it in ``bmc``. The induction of the AXI rules needs
 lemmas (``h_*`` in the harness): the model's address, W and response queues
@@ -305,7 +331,7 @@ The induction lemmas are not carried over. It
 also asserts the assumptions above as ``a_env_blk_hold``,
 ``a_env_blk_beats``, ``a_env_blk_order``, ``a_env_b_due`` and
 ``a_env_bid``. The cut-down sizes are not assumed there. With the checker
-bound, the 17 runs of ``tb_rxdma`` and the ``tb_rx_top`` runs ``smoke``,
+bound, the 17 runs of ``tb_rxdma`` before ``err_run_race`` and the ``tb_rx_top`` runs ``smoke``,
 ``slverr_hdr``, ``slverr_data``, ``ring_full`` and ``relock`` pass in both
 simulators.
 
