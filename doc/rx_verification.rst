@@ -240,9 +240,36 @@ The bounded check found one fault of the RTL, since fixed:
   restart, left ERROR in the next cycle and started the waiting slot
   (step 27). The register file drops its run bit on ERROR, but only after
   the ring had left it.
-- Fix: a ring in ERROR restarts only once it has seen the delayed run level
-  low inside ERROR, which the register file gives from the cycle after the
-  error. A rise written before the error therefore no longer counts.
+- Fix: a ring in ERROR takes a rise of the delayed run level as a restart
+  only from its fourth cycle in ERROR. The register file drops RUN from the
+  second cycle after the error, so a rise written before that no longer
+  counts.
+
+The unit run ``tb_rxdma:err_run_race`` drives this case in simulation. Ring
+0 is stopped with its last header in flight and that header is answered
+SLVERR. RUN is raised one cycle before the response, in its cycle, or one or
+two cycles after it, and the testbench lowers RUN from the second cycle
+after the response as the register file does, so the last of these writes
+is lost. The next slot's first block either waits at the intake or arrives
+zero to three cycles after the response. Each of the 20 cases starts from
+reset and checks that:
+
+- the ring reads ERROR in every cycle from the one after the response,
+- no burst of the ring goes out and the waiting slot is dropped, since the
+  ring is not running,
+- PROD and RING_ERR_SLOT hold the failed slot's index,
+- a later RUN write restarts the ring, and the next slot is written at the
+  failed index and published.
+
+The first fix, a restart only after a low run level inside ERROR, still
+failed the ten cases with RUN raised in the response's cycle or one cycle
+after it, because the delayed level was still low when the ring entered
+ERROR. The ring now takes a rise of the delayed run level as a restart only
+from its fourth cycle in ERROR, when the level it sees was written after
+the register file's override, and all 20 cases pass. With the former
+restart rule (any rise of the delayed run level) on a copy of the RTL, 15
+of the 20 cases fail, the first with the ring running two cycles after the
+response.
 
 The whole target takes 274 to 291 s of CPU, above the three minutes we aim
 for in CI, nearly all of it in ``bmc``. The induction of the AXI rules needs
@@ -308,7 +335,7 @@ The induction lemmas are not carried over. It
 also asserts the assumptions above as ``a_env_blk_hold``,
 ``a_env_blk_beats``, ``a_env_blk_order``, ``a_env_b_due`` and
 ``a_env_bid``. The cut-down sizes are not assumed there. With the checker
-bound, the 17 runs of ``tb_rxdma`` and the ``tb_rx_top`` runs ``smoke``,
+bound, the 17 runs of ``tb_rxdma`` before ``err_run_race`` and the ``tb_rx_top`` runs ``smoke``,
 ``slverr_hdr``, ``slverr_data``, ``ring_full`` and ``relock`` pass in both
 simulators.
 
