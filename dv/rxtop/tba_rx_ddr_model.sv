@@ -47,6 +47,8 @@ class tba_rx_ddr_model;
   int     b_valid_pct = 80;
   longint stall_from = -1;   // AWREADY and WREADY low in [stall_from, stall_to)
   longint stall_to = -1;
+  int     block_stop;         // AWREADY and WREADY low this long after the first burst of each antenna block
+  tba_rx_wburst block_stops[$];
 
   // ERROR INJECTION (by count of data or header bursts accepted, from 0)
   int err_data[$];
@@ -271,6 +273,11 @@ class tba_rx_ddr_model;
     if (a[3:0] != 0) error($sformatf("write address %h not 16-byte aligned", a));
     if ((a & 4095) + 16 * w.len > 4096) error($sformatf("write burst %h + %0d beats crosses 4 KiB", a, w.len));
     classify(w);
+    if (block_stop > 0 && w.ring >= 0 && !w.header && w.offset == 0) begin
+      stall_from = ctl.cycle + 2;
+      stall_to = stall_from + block_stop;
+      block_stops.push_back(w);
+    end
     if (w.header) begin
       w.number = n_hdr++;
       foreach (err_hdr[i]) if (err_hdr[i] == w.number) w.resp = 2'b10;
