@@ -5,7 +5,9 @@
 dv/top/tba_tb_if.sv
 dv/rxtop/tba_rx_tb_if.sv
 dv/rxtop/tba_rx_axi_sva.sv
+dv/rxtop/tba_rx_watch_pkg.sv
 dv/rxtop/tba_rx_env_pkg.sv
 dv/rxtop/tba_rx_pool_sva.sv
 dv/rxtop/tba_rx_binds.sv
+dv/rxtop/tba_rx_pool_watch.sv
 dv/rxtop/tb_rx_top.sv
