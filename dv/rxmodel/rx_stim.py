@@ -813,11 +813,49 @@ def write_tb(path, case):
         handle.write("\n".join(out) + "\n")
 
 
+# POOL WORST CASE
+
+
+POOL_WORST_SETTINGS = {
+    "en0": 1, "en1": 1, "n_rb0": 100, "n_rb1": 100, "comp0": 0, "comp1": 0,
+    "cp_mask0": 0, "cp_mask1": 0, "fft_adv0": 0, "fft_adv1": 0, "tdd_pattern": rm.FDD_PATTERN,
+    "prach_en0": 1, "prach_en1": 1, "prach_format0": 2, "prach_format1": 2,
+    "prach_mask0": 1 << 9, "prach_mask1": 1 << 9, "prach_even0": 0, "prach_even1": 0,
+    "commit": 1,
+}
+
+
+def pool_worst_keys(test, keys):
+    """Settings of the pool's worst case: both carriers at full load with
+    normal CP and FFT_ADV 0, format 2 in subframe 9 on both, and a commit
+    that raises FFT_ADV to 127 at the start of frame 1. Format 2 is the one
+    long format whose first repetition ends next to a symbol boundary (its
+    CP and first sequence make 30,816 Ts, 96 more than a subframe), so its
+    first repetition ends just after the last windows of the frame and its
+    second runs in subframe 0."""
+    if not test.startswith("pool_worst"):
+        return keys
+    out = dict(POOL_WORST_SETTINGS)
+    out.update(keys)
+    return out
+
+
+def pool_worst_bank(test, bank, second):
+    """Frame 1 bank of the worst case: frame 0's settings with FFT_ADV 127."""
+    if not test.startswith("pool_worst"):
+        return second
+    out = {name: list(value) if isinstance(value, list) else value for name, value in bank.items()}
+    out["gain"] = [list(row) for row in bank["gain"]]
+    out["frame"] = 1
+    out["fft_adv"] = [127, 127]
+    return out
+
+
 # GENERATOR
 
 
 def generate(rundir, seed, test, keys=None):
-    keys = dict(keys or {})
+    keys = pool_worst_keys(test, dict(keys or {}))
     flags = name_flags(test)
     if keys.get("relock"):
         flags.add("relock")
@@ -893,6 +931,7 @@ def generate(rundir, seed, test, keys=None):
         for name in rm.PRACH_SETTINGS + ("prach_prb",):
             if name in bank:
                 second[name] = list(bank[name])
+        second = pool_worst_bank(test, bank, second)
         locks[0]["banks"].append(second)
         end = max(end, end_after_commit(locks[0], count, margin))
 
