@@ -82,6 +82,11 @@ reset_mid            reset with writes outstanding, an access in the first cycle
 cadence              withheld and extra ADC valids: zeros in the model, cadence counter
 pool_high            aligned carriers with write back-pressure: fewest free pages against
                      the bound of the pool section
+pool_worst           the worst case of the pool size derivation: format 2 on both carriers
+                     ending just after the last windows of a frame, FFT_ADV rising by 127
+                     at the next frame start and a 2 us write stop in every job. The run
+                     checks each condition on the block's jobs, then the high-water mark
+                     and that nothing is lost (release)
 prach0 to prach4,    every PRACH format on both carriers, bins and detection; format 0
 prach, prach_load    in every subframe with all eight streams receiving every symbol
 prach_x2             formats 1 and 3 in subframe 9 with a commit that changes the PRACH

@@ -96,7 +96,15 @@ class tba_rx_coverage;
     }
   endgroup
 
+  // POOL WORST CASE OF THE SIZE DERIVATION
+  covergroup cg_rx_pool with function sample(bit case_met);
+    worst_case: coverpoint case_met {
+      bins reached = {1};
+    }
+  endgroup
+
   function new();
+    cg_rx_pool = new();
     cg_rx_symbol = new();
     cg_rx_prach = new();
     cg_rx_antenna = new();

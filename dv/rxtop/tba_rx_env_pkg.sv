@@ -11,5 +11,6 @@ package tba_rx_env_pkg;
   `include "tba_rx_coverage.sv"
   `include "tba_rx_scoreboard.sv"
   `include "tba_rx_env.sv"
+  `include "tba_rx_tests_pool.sv"
   `include "tba_rx_tests.sv"
 endpackage

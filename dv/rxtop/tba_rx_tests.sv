@@ -7,12 +7,21 @@ class tba_rx_tests;
   localparam int POOL_HIGH_LEAST = 72;
   localparam int POOL_HIGH_MOST = 76;
 
+  // The same with PRACH formats 2 or 3 finishing on all eight streams just
+  // after the windows and FFT_ADV rising by 127 at that frame start: the
+  // table's peaks with and without back-pressure for g = 33
+  localparam int POOL_WORST_LEAST = 119;
+  localparam int POOL_WORST_MOST = 120;
+
+  tba_rx_tests_pool pool;
+
   tba_rx_env env;
   string     name;
   longint    s0;  // first frame start of the first lock, case cycles
 
   function new(tba_rx_env env);
     this.env = env;
+    pool = new(env);
   endfunction
 
   function int pick(int lo, int hi);
@@ -71,6 +80,7 @@ class tba_rx_tests;
         if (pick(0, 1)) env.sw.cons_period[1] = pick(0, 30000);
       end
       "cp_change", "pool_high": ddr_heavy();
+      "pool_worst": pool.configure();
       "ring_full": begin
         ddr_random();
         env.sw.hold[0] = 1;
@@ -168,6 +178,7 @@ class tba_rx_tests;
       actions();
     join_none
     env.wait_case(env.tcase.run_cycles);
+    if (name == "pool_worst") pool.check(POOL_WORST_LEAST, POOL_WORST_MOST);
     env.finish(name, name == "pool_high" ? POOL_HIGH_LEAST : -1, POOL_HIGH_MOST);
   endtask
 endclass
