@@ -14,10 +14,7 @@ module tba_rx_pool_watch
     input rx_job_t i_fft_job,
     input logic    i_pack_take,
     input rx_job_t i_pack_job,
-    input logic    i_win_ret,
-    input logic    i_prach_ret,
-    input logic    i_drain,
-    input logic    i_free
+    input logic    [RX_PAGE_W:0] i_free_cnt
 );
   import tba_rx_watch_pkg::*;
 
@@ -25,24 +22,22 @@ module tba_rx_pool_watch
 
   always @(posedge i_clk) begin
     if (on && i_rst_n === 1'b1) begin
-      int change;
+      int given_out;  // by the scheduler's free count
       if (i_sym_push) pushes.push_back(note(cycle, i_sym_job));
       if (i_prach_push) pushes.push_back(note(cycle, i_prach_job));
       if (i_fft_take) fft_takes.push_back(note(cycle, i_fft_job));
       if (i_pack_take) pack_takes.push_back(note(cycle, i_pack_job));
       if (i_take && i_prach_take) prach_page_takes.push_back(cycle);
-      change = int'(i_take) - int'(i_win_ret) - int'(i_prach_ret) - int'(i_drain) - int'(i_free);
-      if (change != 0) begin
-        in_use += change;
-        in_use_at.push_back(cycle + 1);
+      given_out = RX_N_PAGE - int'(i_free_cnt);
+      if (given_out != in_use) begin
+        in_use = given_out;
+        in_use_at.push_back(cycle);
         in_use_val.push_back(in_use);
         if (in_use > in_use_most) begin
           in_use_most = in_use;
-          in_use_most_at = cycle + 1;
+          in_use_most_at = cycle;
         end
       end
-    end else if (on) begin
-      in_use = 0;
     end
     cycle <= cycle + 1;
   end
@@ -61,8 +56,5 @@ bind tba_rx_top tba_rx_pool_watch u_pool_watch (
     .i_fft_job   (fft_job),
     .i_pack_take (done_valid && done_ready),
     .i_pack_job  (done),
-    .i_win_ret   (win_ret_valid && win_ret_ready),
-    .i_prach_ret (prach_ret_valid && prach_ret_ready),
-    .i_drain     (u_sched.drain_ret_valid && u_sched.drain_ret_ready),
-    .i_free      (pack_free_valid)
+    .i_free_cnt  (u_sched.o_free_cnt)
 );

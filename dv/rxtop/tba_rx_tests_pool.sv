@@ -258,11 +258,11 @@ class tba_rx_tests_pool;
     // HIGH-WATER MARK
     env.sw.read(tba_rx_pkg::RX_REG_POOL_STATUS, status);
     high = tba_rx_pkg::RX_N_PAGE - int'(status[23:16]);
-    $display("[pool] high-water mark %0d of %0d pages (POOL_STATUS %h), %0d by the page census in cycle %0d (%0d after the windows ended)",
+    $display("[pool] high-water mark %0d of %0d pages (POOL_STATUS %h), %0d by the scheduler's free count in cycle %0d (%0d after the windows ended)",
              high, tba_rx_pkg::RX_N_PAGE, status, tba_rx_watch_pkg::in_use_most,
              rel(tba_rx_watch_pkg::in_use_most_at), tba_rx_watch_pkg::in_use_most_at - last);
     if (high != tba_rx_watch_pkg::in_use_most)
-      env.error($sformatf("POOL_STATUS gives a high-water mark of %0d pages, the page census %0d", high,
+      env.error($sformatf("POOL_STATUS gives a high-water mark of %0d pages, the scheduler's free count %0d", high,
                           tba_rx_watch_pkg::in_use_most));
     if (high < least || high > most)
       env.error($sformatf("pool high-water mark %0d pages, the derived worst case needs %0d to %0d", high, least, most));

@@ -16,7 +16,7 @@ package tba_rx_watch_pkg;
   rx_job_note_t fft_takes[$];
   rx_job_note_t pack_takes[$];
   longint       prach_page_takes[$];
-  int           in_use;
+  int           in_use;      // RX_N_PAGE less the scheduler's free count
   int           in_use_most;
   longint       in_use_most_at;
   longint       in_use_at[$];  // every change of the pages given out
