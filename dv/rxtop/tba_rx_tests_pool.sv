@@ -265,7 +265,8 @@ class tba_rx_tests_pool;
       env.error($sformatf("POOL_STATUS gives a high-water mark of %0d pages, the scheduler's free count %0d", high,
                           tba_rx_watch_pkg::in_use_most));
     if (high < least || high > most)
-      env.error($sformatf("pool high-water mark %0d pages, the derived worst case needs %0d to %0d", high, least, most));
+      env.error($sformatf("pool high-water mark %0d pages, the derived worst case needs %0s", high,
+                          least == most ? $sformatf("%0d", most) : $sformatf("%0d to %0d", least, most)));
     if (tba_rx_pkg::RX_N_PAGE < most)
       env.error($sformatf("the pool has %0d pages, below the derived worst case of %0d", tba_rx_pkg::RX_N_PAGE, most));
   endtask
