@@ -19,10 +19,12 @@
 // - A commit raises FFT_ADV to 127 on both carriers at the start of frame 1,
 //   so its first windows start at Ts 33, g = 33 samples after the last ones.
 // - The DDR slave holds AWREADY and WREADY low for 983 cycles (2 us) from the
-//   first burst of every antenna block, that is once in every job. The stop
-//   starts once the write buffer holds the block's first burst, so it stops
-//   the packer for most of its length (the packer's beat FIFO then fills
-//   within 128 bins).
+//   first burst of every antenna block, once in every job. The count places
+//   the stop at the start of a job, which no write stop can do, because the
+//   write buffer and the packer's beat FIFO take the first 96 beats. From the
+//   first burst on it stops the packer at bin 384 for most of its length.
+//   The peak does not depend on it, since the packer frees nothing before
+//   part 1 of the next windows.
 //
 // The run checks each of these on the block's own jobs and page traffic,
 // then the high-water mark against the derived bound, and that no window or
