@@ -5,14 +5,14 @@ class tba_rx_tests;
   // back-pressure and no PRACH, from the pool size table of the interface
   // specification (receive pool, windows and job queue)
   localparam int POOL_HIGH_LEAST = 69;
-  localparam int POOL_HIGH_MOST = 70;
+  localparam int POOL_HIGH_MOST = 69;
 
   // The same with PRACH formats 2 or 3 finishing on all eight streams just
   // after the windows and FFT_ADV rising by 127 at that frame start. The
   // count reaches exactly this at part 1 of the next windows, with or
   // without the write stop.
-  localparam int POOL_WORST_LEAST = 114;
-  localparam int POOL_WORST_MOST = 114;
+  localparam int POOL_WORST_LEAST = 113;
+  localparam int POOL_WORST_MOST = 113;
 
   tba_rx_tests_pool pool;
 
