@@ -1,24 +1,24 @@
 class tba_rx_tests;
   localparam longint SYMBOL_CYCLES = 16 * 2192;
 
+  // Pool high-water mark in the worst case of the pool size table: PRACH
+  // formats 2 or 3 finishing on all eight streams just after the windows of
+  // aligned carriers, and FFT_ADV rising by 127 at that frame start. The
+  // count reaches exactly this at part 1 of the next windows, with or
+  // without the write stop.
+  localparam int POOL_WORST_LEAST = 113;
+  localparam int POOL_WORST_MOST = 113;
+
   // Pool high-water mark of aligned carriers at full load with write
   // back-pressure and no PRACH, from the pool size table of the interface
   // specification (receive pool, windows and job queue)
   localparam int POOL_HIGH_LEAST = 69;
   localparam int POOL_HIGH_MOST = 69;
 
-  // The same with PRACH formats 2 or 3 finishing on all eight streams just
-  // after the windows and FFT_ADV rising by 127 at that frame start. The
-  // count reaches exactly this at part 1 of the next windows, with or
-  // without the write stop.
-  localparam int POOL_WORST_LEAST = 113;
-  localparam int POOL_WORST_MOST = 113;
-
-  tba_rx_tests_pool pool;
-
   tba_rx_env env;
   string     name;
   longint    s0;  // first frame start of the first lock, case cycles
+  tba_rx_tests_pool pool;
 
   function new(tba_rx_env env);
     this.env = env;
