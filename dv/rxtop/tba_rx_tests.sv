@@ -1,6 +1,14 @@
 class tba_rx_tests;
   localparam longint SYMBOL_CYCLES = 16 * 2192;
 
+  // Pool high-water mark in the worst case of the pool size table: PRACH
+  // formats 2 or 3 finishing on all eight streams just after the windows of
+  // aligned carriers, and FFT_ADV rising by 127 at that frame start. The
+  // count reaches exactly this at part 1 of the next windows, with or
+  // without the write stop.
+  localparam int POOL_WORST_LEAST = 113;
+  localparam int POOL_WORST_MOST = 113;
+
   // Pool high-water mark of aligned carriers at full load with write
   // back-pressure and no PRACH, from the pool size table of the interface
   // specification (receive pool, windows and job queue)
@@ -10,9 +18,11 @@ class tba_rx_tests;
   tba_rx_env env;
   string     name;
   longint    s0;  // first frame start of the first lock, case cycles
+  tba_rx_tests_pool pool;
 
   function new(tba_rx_env env);
     this.env = env;
+    pool = new(env);
   endfunction
 
   function int pick(int lo, int hi);
@@ -71,6 +81,7 @@ class tba_rx_tests;
         if (pick(0, 1)) env.sw.cons_period[1] = pick(0, 30000);
       end
       "cp_change", "pool_high": ddr_heavy();
+      "pool_worst": pool.configure();
       "ring_full": begin
         ddr_random();
         env.sw.hold[0] = 1;
@@ -169,6 +180,7 @@ class tba_rx_tests;
       actions();
     join_none
     env.wait_case(env.tcase.run_cycles);
+    if (name == "pool_worst") pool.check(POOL_WORST_LEAST, POOL_WORST_MOST);
     env.finish(name, name == "pool_high" ? POOL_HIGH_LEAST : -1, POOL_HIGH_MOST);
   endtask
 endclass
