@@ -325,9 +325,11 @@ whose covering test does not exist yet says so.
        skipped and counted.
      - unit runs ``tb_prach:x2`` (formats 1 and 3 in subframe 9 running into
        the next frame, followed by an occasion with other settings) and
-       ``tb_prach_occ:fdd`` (subframe 9 occasions); the commit at the frame
-       boundary itself is not run at the top level, because it needs a
-       frame-long run (see the known issues)
+       ``tb_prach_occ:fdd`` (subframe 9 occasions); top-level run
+       ``tb_rx_top:prach_x2`` (formats 1 and 3 in subframe 9 with a commit
+       that changes the PRACH frequency, format and shift at that frame
+       boundary, checked against the model); ``tb_rx_top:prach_skip``
+       (occasions inside running ones skipped and counted)
    * - X3
      - Adding the receive path to the downlink block puts its storage at
        about 2.2 Mbit against the requirements' limit of 1.1 Mbit. The first
@@ -335,11 +337,18 @@ whose covering test does not exist yet says so.
      - high
      - The receive path is a block of its own, ``tba_rx_top``, with its own
        registers, timer, write master and interrupt. The downlink block and
-       its limit do not change. The pool has 112 pages, and the receive
-       block's budget is 1.1 Mbit.
-     - ``make synth`` (storage of each block), top-level run
-       ``tb_rx_top:pool_high`` (aligned carriers with write back-pressure,
-       fewest free pages against the bound of the pool section)
+       its limit do not change. The receive block's budget is 1.1 Mbit.
+       The pool is sized from the derived worst case. The derivation later
+       gave 120 pages against 112, and the FFT now keeps only the packed
+       bins in the job's first pages and returns the others after their
+       reads, the window unit lists those parts first, and no PRACH job
+       starts in a window's tail. The worst case then needs 113 pages, and
+       the pool has 113.
+     - ``make synth`` (storage of each block and of each unit), top-level
+       runs ``tb_rx_top:pool_high`` (aligned carriers with write
+       back-pressure, exactly the derived high-water mark) and
+       ``tb_rx_top:pool_worst`` (the derived worst case on purpose, no
+       window or capture lost, high-water mark at most the derived bound)
    * - X4
      - RX_DELAY of -8,454 cycles is 2 mod 4 and 10 mod 16, so the uplink
        frame starts between ADC samples, no sample is the programmed one,
