@@ -72,7 +72,7 @@ Receive block:
   FDD and TDD with one or two UpPTS symbols, normal and extended CP per
   subframe.
 - Half-subcarrier rotation and forward FFT on the downlink FFT, with a pool
-  of 112 pages shared by symbols and PRACH captures.
+  of 113 pages shared by symbols and PRACH captures.
 - Resource blocks compressed (28 bytes) or as 16-bit I and Q (48 bytes),
   chosen per carrier.
 - PRACH formats 0 to 4 with their own NCO, decimation to 1.28 or 7.68 Msps and
@@ -168,15 +168,19 @@ Receive block:
 |---|---|---|
 | Accuracy, uncompressed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types, ADC at about -10 dBFS | worst symbol per stream 69.48 to 72.29 dB (at least 60 dB), every bin within its derived bound, both simulators | `make test` (`tb_rx_top:full_accuracy`) |
 | Compressed RBs | every RB within its bound (largest error 0.91 of the bound), worst symbol per stream 49.3 to 52.1 dB, as the 9-bit mantissas allow | `make test` (`tb_rx_top:comp`) |
-| PRACH, formats 0 to 4 | every repetition at 62.8 dB or more (at least 60 dB), preamble found at its sent delay on every antenna | `make test` (`tb_rx_top:prach0` to `prach4`) |
-| Pool high-water, aligned carriers with write back-pressure | 72 pages in use (bound 76 of the pool notes, 112 pages) | `make test` (`tb_rx_top:pool_high`) |
-| Storage | 1,088,758 bits (budget 1.1 Mbit) | `make synth` |
-| Synthesis at the slow corner | 322,723 cells, +26 ps estimated setup slack at 491.52 MHz | `make synth` |
+| PRACH, formats 0 to 4 | worst repetition per run 64.8 dB (format 0), 64.8 dB (1), 63.8 dB (2), 62.9 dB (3), 65.2 dB (4) (at least 60 dB), preamble found at its sent delay on every antenna | `make test` (`tb_rx_top:prach0` to `prach4`) |
+| PRACH ring full, relock during a capture, skipped occasions | no write for a slot that finds its ring full, counter and interrupt, the next slot written with the next sequence number; no slot of a cut occasion and every page back before the new lock; skip counter and no slot for a skipped occasion, the running one checked against the model | `make test` (`tb_rx_top:prach_ring_full`, `prach_relock`, `prach_relock_mid`, `prach_skip`) |
+| Pool high-water, aligned carriers with write back-pressure | 69 pages in use, exactly the derived figure, 113 pages | `make test` (`tb_rx_top:pool_high`) |
+| Pool at the derived worst case: aligned carriers, format 2 finishing on all eight streams just after the symbol windows, write channel stopped 2 us in each job, FFT_ADV rising by 127 at that frame start | 113 pages in use of 113 (derived need 113, margin 0), 4,386 cycles after the windows end, no window or capture lost, every slot checked against the model | `make test` (`tb_rx_top:pool_worst`) |
+| Saturation status | only the saturating symbol's antenna is marked, in one symbol of one stream, in four symbols of aligned carriers with neighbours of both carriers back to back in the FFT, before PRACH jobs, and from the first FFT stages on | `make test` (`tb_rx_top:sat_one`, `sat_neighbours`, `sat_prach`, `sat_early`) |
+| Storage | 1,097,202 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
+| Synthesis at the slow corner | 324,818 cells, +28 ps estimated setup slack at 491.52 MHz | `make synth` |
 
 Rows marked release 1.0 RTL were measured before the downlink modules
-`tba_dac`, `tba_regs_cnt`, `tba_grid_comp` and `tba_pool` came to share their
-logic with the receive block. Those changes keep the downlink's behaviour, as
-its unit and top-level runs show, but the layout, equivalence, gate-level and
-20-frame runs were not repeated on them.
+`tba_dac`, `tba_regs_cnt`, `tba_grid_comp`, `tba_pool` and `tba_fft` came to
+share their logic with the receive block. Those changes keep the downlink's
+behaviour, as its unit and top-level runs show, and the 20-frame runs passed
+again on the run lists' landing (`make regress`), but the layout,
+equivalence and gate-level runs were not repeated on them.
 
 Open items are listed in `doc/known_issues.rst`.
