@@ -46,27 +46,33 @@ reason.
        report into a free slot, the start taken at once and a done only for
        a running job are checked.
    * - Cover bins not reached
-     - Three of the 75 bins of the test plan are not hit by the CI runs. A
+     - Three bins of the test plan are not hit by the CI runs. A
        late symbol cannot happen at the top level, because a job is ready by
        its grid deadline and the IFFT starts the eight jobs of a symbol time
-       long before the start deadline; the unit runs ``tb_cpw:late_s1`` and
-       ``late_s2`` cover the late path. Relock to a pulse in the same phase
+       long before the start deadline; the unit runs ``tb_cpw:late_s1`` (in
+       CI) and ``late_s2`` (release list) cover the late path. Relock to a pulse in the same phase
        or one cycle off the old train needs a frame-long wait after the lock,
        so only the release runs reach it (``make timing20``).
        ``dv/cover_unmet.txt`` gives the reason for each, and
        ``make coverage`` lists them.
-   * - Receive pool below the derived worst case with PRACH formats 2 and 3
-     - The pool notes derive a worst case of 120 pages: all eight symbol
-       windows finishing together, PRACH formats 2 or 3 finishing on all
-       eight streams with their second repetitions filling, write latency of
-       2 us and FFT_ADV rising by 127 at that frame start. The pool has 112
-       pages, which holds every case with format 0, 1 or 4, because 120
-       pages would put the receive block at about 1,154,000 bits of storage,
-       over its budget of 1.1 Mbit (``make synth`` measures 1,088,758 bits
-       with 112). In the rare combination above a window or a capture finds
-       no page: that antenna is reported lost and the overrun counter counts
-       it, so no data is corrupted, but the target of no lost slot under that
-       load is not met. No run reaches that combination yet.
+   * - Receive pool without margin at its derived worst case
+     - The pool notes derive a need of 113 pages at the worst case (aligned
+       carriers, PRACH formats 2 or 3 finishing on all eight streams just
+       after the symbol windows, the write channel stopped 2 us in each job,
+       FFT_ADV rising by 127 at that frame start), and the pool has 113, so
+       the margin there is zero. It rests on a 10-cycle gap: the FFT gives
+       back the first page of the third symbol job 10 cycles before the next
+       windows take their second pages. ``tb_rx_top:pool_worst`` reaches the
+       case and measures 113 pages. A 114th page would put the block at
+       about 1,105,400 bits, over its budget, and the storage that other
+       receive units could give back without a change of behaviour is about
+       2,600 bits. Every other row of the pool table leaves 4 or more pages.
+   * - PRACH tail rule not checked at the top level
+     - The scheduler starts no PRACH job while a window is in its last 264
+       samples, which keeps a PRACH job from delaying a burst of symbol jobs
+       and holds the pool's need at 113. The rule is asserted in the
+       scheduler and its hold is reached in ``tb_rxwin``, but no top-level
+       run aligns a PRACH capture's end with a window tail to show the hold.
    * - Receive runs that take a frame or more are release runs
      - ``tb_rx_top:reconfig_ok``, ``reconfig_small`` (6 to 100 RBs and
        compressed to uncompressed at a real commit while the other carrier
@@ -82,24 +88,31 @@ reason.
        (``make synth``: 322,723 cells, +26 ps estimated setup slack) but not
        placed and routed, not proved equal to its RTL, and not run at gate
        level. A release must add its units to the layout flow.
-   * - Saturation status of a receive symbol next to a saturating one
-     - The downlink FFT reports a saturation event without naming the job,
-       so the receive FFT unit marks every job that was inside the FFT at
-       that moment. A symbol whose neighbour saturated can be marked
-       saturated in its slot header although its own bins did not saturate.
-       The counter is exact. Marking exactly would need a per-job flag out of
-       ``tba_fft``.
    * - Receive accuracy margin of PRACH
      - The PRACH bins reach 62.8 to 71.5 dB against the 60 dB target over
        the CI runs. Nothing in the PRACH path adds gain, so the 16-bit
        capture rounding sets the floor, and a stream gain well below 1.0
        would miss the target. The PRACH runs keep the stream gains at 0.9 to
        1.0 of their allowed maximum for that reason.
-   * - No proof of the receive block's own control
-     - The receive block reuses the downlink page allocator, whose proofs
-       stand, but its job queues, admission rule, write master ordering and
-       flush are checked only by assertions in simulation. No SymbiYosys
-       proof covers them.
+   * - Receive block's control proved only in part
+     - The write master's AXI write rules are proved by k-induction
+       (``formal/rxdma.sby``), but its header order, producer index steps,
+       header error stop and flush drain are checked to depth 28 only, which
+       reaches the first published slot of a ring. The bounded check found a
+       restart from ERROR on a run rise written just before a header error,
+       now fixed and run in ``tb_rxdma:err_run_race``. The scheduler's job
+       queues, admission rule and flush have no proof and are checked by
+       assertions in simulation. The write master's proof takes about 290 s
+       of CPU in CI.
+   * - PRACH slot latency not specified
+     - The specification gives no bound from a PRACH sequence's last sample
+       to its published slot. The PRACH runs wait the testbench's margin of
+       120,000 cycles. Latencies of 10,700 to 39,500 cycles were seen.
+   * - PRACH history depth of 35 words
+     - The PRACH decimator keeps 35 history words per stream behind a 6-bit
+       address, so the design lint warns that a read could pass the last
+       word. Assertions in ``tba_prach_fir`` check every history read and
+       write address in simulation, and none has failed.
    * - Receive lock control written apart from the downlink timer's
      - The receive timer's lock, relock and pulse check follow the downlink
        timer's rules but are written in ``tba_rx_timer`` of their own, since
