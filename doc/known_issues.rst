@@ -122,12 +122,14 @@ reason.
    * - Downlink sign-off runs not repeated after the shared modules
      - ``tba_dac`` (meters in ``tba_meter``), ``tba_regs_cnt`` (counters in
        ``tba_cnt_bank``), ``tba_grid_comp`` (compression rule in
-       ``tba_grid_pkg``) and ``tba_pool`` (page count and port parameters)
-       changed so that the receive block can share them. Every downlink unit
-       and top-level run of CI passes on them, and the storage of the
-       downlink block is unchanged (``make synth``), but ``make pnr``,
-       ``make equiv``, ``make equiv-synth-tba_top``, the gate-level runs and
-       ``make timing20`` were not run again in this landing.
+       ``tba_grid_pkg``), ``tba_pool`` (page count and port parameters) and
+       ``tba_fft`` (saturation job lanes, built only into the receive block's
+       instance) changed so that the receive block can share them. Every
+       downlink unit and top-level run of CI passes on them, and the storage
+       of the downlink block is unchanged (``make synth``). The release list
+       with its 20-frame runs passed on the RTL before the ``tba_fft``
+       change. ``make pnr``, ``make equiv``, ``make equiv-synth-tba_top`` and
+       the gate-level runs were not run again.
    * - CI processor time over 120 core-minutes
      - A clean clone's ``.ci/run`` on 8 cores passed in 25.3 minutes of wall
        time and 192 core-minutes (user and system time of the whole run),
