@@ -373,6 +373,14 @@ to 6,406    job 0
 8,464       part 2 of the next windows                     106
 ==========  ============================================  =====
 
+The table counts the first pages of the second repetitions from cycle 0.
+In ``tb_rx_top:pool_worst`` they are taken 1,965 to 2,203 cycles after the
+windows end, because a capture sample leaves the decimator only once its
+stream is 211 Ts past it, so they are in by the peak either way. A write
+stop cannot hold the packer from the very start of a job, because the write
+buffer and the packer's FIFO take its first 96 beats, but the packer plays
+no part in the peak.
+
 At cycle 4,382 job 0 and job 1 hold five pages each, job 2 seven (it has
 read part 0 and returned its page 10 cycles before the first part 1 take),
 and jobs 3 to 7 hold all eight. The first free comes at
