@@ -2,7 +2,9 @@
 module tba_fft
   import tba_pkg::*;
   import tba_fft_pkg::*;
-(
+#(
+    parameter bit SAT_JOBS = 1'b0  // build the saturation job lanes
+) (
     input  logic                   i_clk,
     input  logic                   i_rst_n,
     input  logic                   i_bin_valid,
@@ -21,7 +23,7 @@ module tba_fft
     output logic                   o_busy,
     output evt_t                   o_evt,
     output logic      [ N_TAG-1:0] o_sat_job_valid,   // one lane per job table entry
-    output job_id_t   [ N_TAG-1:0] o_sat_job
+    output job_id_t   [ N_TAG-1:0] o_sat_job          // lanes are zero without SAT_JOBS
 );
 
   localparam int unsigned JOBS_W = $clog2(N_TAG + 1);
@@ -76,11 +78,14 @@ module tba_fft
   fft_tag_t [  FFT_STAGES:0] stage_tag;
   cplx18_t  [  FFT_STAGES:0] stage_data;
   logic     [FFT_STAGES-1:0] bf_sat;
-  fft_tag_t [FFT_STAGES-1:0] bf_sat_tag;
   logic     [ FFT_PAIRS-1:0] tw_sat;
-  fft_tag_t [ FFT_PAIRS-1:0] tw_sat_tag;
   logic                      wr_sat;
+  // Tied to zero and unread without SAT_JOBS
+  /* verilator lint_off UNUSEDSIGNAL */
+  fft_tag_t [FFT_STAGES-1:0] bf_sat_tag;
+  fft_tag_t [ FFT_PAIRS-1:0] tw_sat_tag;
   fft_tag_t                  wr_sat_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign stage_sop[0]  = in_sop_r;
   assign stage_tag[0]  = in_tag_r;
@@ -99,8 +104,9 @@ module tba_fft
     assign shift = shift_tab_r[stage_tag[s]][s];
 
     tba_fft_bf #(
-        .DELAY (1 << (FFT_STAGES - 1 - s)),
-        .ROTATE(s % 2 == 1)
+        .DELAY   (1 << (FFT_STAGES - 1 - s)),
+        .ROTATE  (s % 2 == 1),
+        .SAT_JOBS(SAT_JOBS)
     ) u_bf (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
@@ -118,7 +124,8 @@ module tba_fft
 
     if (s % 2 == 1) begin : g_twiddle
       tba_fft_twiddle #(
-          .PAIR(s / 2)
+          .PAIR    (s / 2),
+          .SAT_JOBS(SAT_JOBS)
       ) u_twiddle (
           .i_clk      (i_clk),
           .i_rst_n    (i_rst_n),
@@ -139,7 +146,9 @@ module tba_fft
   end
 
   // POOL WRITES
-  tba_fft_writer u_writer (
+  tba_fft_writer #(
+      .SAT_JOBS(SAT_JOBS)
+  ) u_writer (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_sop       (stage_sop[FFT_STAGES]),
@@ -181,33 +190,38 @@ module tba_fft
   // SATURATION PER JOB
   // A lane is valid in the cycle of o_evt.sat_fft and names the job of each entry whose sample
   // saturated. Several jobs can saturate in one cycle at different stages.
-  logic [N_TAG-1:0] sat_hit;
-  logic [N_TAG-1:0] sat_job_valid_r;
+  if (SAT_JOBS) begin : g_sat_job
+    logic [N_TAG-1:0] sat_hit;
+    logic [N_TAG-1:0] sat_job_valid_r;
 
-  always_comb begin
-    sat_hit = '0;
-    for (int t = 0; t < N_TAG; t++) begin
-      for (int s = 0; s < FFT_STAGES; s++) begin
-        sat_hit[t] |= bf_sat[s] && (bf_sat_tag[s] == TAG_W'(t));
+    always_comb begin
+      sat_hit = '0;
+      for (int t = 0; t < N_TAG; t++) begin
+        for (int s = 0; s < FFT_STAGES; s++) begin
+          sat_hit[t] |= bf_sat[s] && (bf_sat_tag[s] == TAG_W'(t));
+        end
+        for (int p = 0; p < FFT_PAIRS; p++) begin
+          sat_hit[t] |= tw_sat[p] && (tw_sat_tag[p] == TAG_W'(t));
+        end
+        sat_hit[t] |= wr_sat && (wr_sat_tag == TAG_W'(t));
       end
-      for (int p = 0; p < FFT_PAIRS; p++) begin
-        sat_hit[t] |= tw_sat[p] && (tw_sat_tag[p] == TAG_W'(t));
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sat_job_valid_r <= '0;
+      end else begin
+        sat_job_valid_r <= sat_hit;
       end
-      sat_hit[t] |= wr_sat && (wr_sat_tag == TAG_W'(t));
     end
-  end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sat_job_valid_r <= '0;
-    end else begin
-      sat_job_valid_r <= sat_hit;
-    end
+    // An entry is rewritten only after its job is done, which is never before its last event
+    assign o_sat_job_valid = sat_job_valid_r;
+    assign o_sat_job       = id_tab_r;
+  end else begin : g_no_sat_job
+    assign o_sat_job_valid = '0;
+    assign o_sat_job       = '0;
   end
-
-  // An entry is rewritten only after its job is done, which is never before its last event
-  assign o_sat_job_valid = sat_job_valid_r;
-  assign o_sat_job       = id_tab_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -275,31 +289,33 @@ module tba_fft
     o_job_done_valid |-> live_r[done_tag_r] && (o_job_done == id_tab_r[done_tag_r]))
   else $error("tba_fft: job done %0d out of order", o_job_done);
 
-  a_sat_job_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.sat_fft == (|o_sat_job_valid))
-  else $error("tba_fft: saturation event and job lanes disagree");
+  if (SAT_JOBS) begin : g_sat_job_check
+    a_sat_job_event :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt.sat_fft == (|o_sat_job_valid))
+    else $error("tba_fft: saturation event and job lanes disagree");
 
-  a_sat_job_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sat_job_valid & ~live_r) == '0)
-  else $error("tba_fft: saturation named for entries %b with no job", o_sat_job_valid & ~live_r);
+    a_sat_job_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sat_job_valid & ~live_r) == '0)
+    else $error("tba_fft: saturation named for entries %b with no job", o_sat_job_valid & ~live_r);
 
-  // The id of a lane changes in the cycle after a start on its entry, which no event may use
-  logic [N_TAG-1:0] started_r;
+    // The id of a lane changes in the cycle after a start on its entry, which no event may use
+    logic [N_TAG-1:0] started_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r <= '0;
-    end else begin
-      started_r <= '0;
-      if (start) begin
-        started_r[next_tag_r] <= 1'b1;
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        started_r <= '0;
+      end else begin
+        started_r <= '0;
+        if (start) begin
+          started_r[next_tag_r] <= 1'b1;
+        end
       end
     end
-  end
 
-  a_sat_job_entry_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sat_job_valid & started_r) == '0)
-  else $error("tba_fft: saturation named for entries %b as they were rewritten", started_r);
+    a_sat_job_entry_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_sat_job_valid & started_r) == '0)
+    else $error("tba_fft: saturation named for entries %b as they were rewritten", started_r);
+  end
 `endif
 
 endmodule

@@ -2,8 +2,9 @@
 module tba_fft_bf
   import tba_fft_pkg::*;
 #(
-    parameter int unsigned DELAY  = 1024,
-    parameter bit          ROTATE = 1'b0   // second stage of a radix-2^2 pair
+    parameter int unsigned DELAY    = 1024,
+    parameter bit          ROTATE   = 1'b0,  // second stage of a radix-2^2 pair
+    parameter bit          SAT_JOBS = 1'b0   // carry the job tag of every saturation
 ) (
     input  logic     i_clk,
     input  logic     i_rst_n,
@@ -16,7 +17,7 @@ module tba_fft_bf
     output fft_tag_t o_tag,
     output cplx18_t  o_data,
     output logic     o_sat,
-    output fft_tag_t o_sat_tag     // job of the saturated sample
+    output fft_tag_t o_sat_tag     // job of the saturated sample, zero without SAT_JOBS
 );
 
   localparam int unsigned DELAY_LOG2 = $clog2(DELAY);
@@ -127,13 +128,12 @@ module tba_fft_bf
   end
 
   // ADD STAGE
-  cplx19_t  add_top_r;
-  logic     add_halve_r;
-  logic     add_check_r;
-  fft_tag_t add_tag;  // job of the checked sample
-  cplx18_t  round_top_r;
-  logic     sat_bot;
-  logic     sat_r;
+  cplx19_t add_top_r;
+  logic    add_halve_r;
+  logic    add_check_r;
+  cplx18_t round_top_r;
+  logic    sat_bot;
+  logic    sat_r;
 
   if (FEEDBACK) begin : g_feedback
 
@@ -175,9 +175,6 @@ module tba_fft_bf
       end
     end
 
-    // The tag register loads with sample 0, so it always names the job in the add stage
-    assign add_tag = tag_r;
-
     always_ff @(posedge i_clk) begin
       round_bot_r.i <= narrow(add_bot_r.i, add_halve_r);
       round_bot_r.q <= narrow(add_bot_r.q, add_halve_r);
@@ -185,26 +182,34 @@ module tba_fft_bf
 
     assign sat_bot = !add_halve_r && (overflows(add_bot_r.i) || overflows(add_bot_r.q));
 
+    // Job of the saturation
+    if (SAT_JOBS) begin : g_sat_job
+      fft_tag_t sat_tag_r;
+
+      // The tag register loads with sample 0, so it always names the job in the add stage
+      always_ff @(posedge i_clk) begin
+        sat_tag_r <= tag_r;
+      end
+
+      assign o_sat_tag = sat_tag_r;
+    end else begin : g_no_sat_job
+      assign o_sat_tag = '0;
+    end
+
   end else begin : g_feedforward
 
     // Short stages keep the input and the differences in flops instead of a loop
     typedef struct packed {
-      fft_tag_t tag;
-      logic     halve;
-      cplx19_t  value;
+      logic    halve;
+      cplx19_t value;
     } diff_entry_t;
 
-    fft_tag_t                tag_now;
-    fft_tag_t                add_tag_r;
     cplx18_t     [DELAY-1:0] in_r;
     diff_entry_t [DELAY-1:0] diff_r;
     logic        [DELAY-1:0] check_r;
     diff_entry_t             diff_new;
 
-    assign tag_now = i_sop ? i_tag : tag_r;
     assign a_in = in_r[DELAY-1];
-    assign add_tag = add_tag_r;
-    assign diff_new.tag = tag_now;
     assign diff_new.halve = shift_now;
     assign diff_new.value = diff_now;
 
@@ -231,7 +236,6 @@ module tba_fft_bf
     always_ff @(posedge i_clk) begin
       add_top_r   <= bf ? sum_now : diff_r[DELAY-1].value;
       add_halve_r <= bf ? shift_now : diff_r[DELAY-1].halve;
-      add_tag_r   <= bf ? tag_now : diff_r[DELAY-1].tag;
     end
 
     always_ff @(posedge i_clk) begin
@@ -244,18 +248,43 @@ module tba_fft_bf
 
     assign sat_bot = 1'b0;
 
+    // Job of the saturation
+    // A difference leaves after the next job has started, so its tag runs beside it
+    if (SAT_JOBS) begin : g_sat_job
+      fft_tag_t             tag_now;
+      fft_tag_t [DELAY-1:0] diff_tag_r;
+      fft_tag_t             add_tag_r;
+      fft_tag_t             sat_tag_r;
+
+      assign tag_now = i_sop ? i_tag : tag_r;
+
+      always_ff @(posedge i_clk) begin
+        diff_tag_r[0] <= tag_now;
+        for (int unsigned k = 1; k < DELAY; k++) begin
+          diff_tag_r[k] <= diff_tag_r[k-1];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        add_tag_r <= bf ? tag_now : diff_tag_r[DELAY-1];
+        sat_tag_r <= add_tag_r;
+      end
+
+      assign o_sat_tag = sat_tag_r;
+    end else begin : g_no_sat_job
+      assign o_sat_tag = '0;
+    end
+
   end
 
   // ROUND STAGE
-  logic     sat_top;
-  fft_tag_t sat_tag_r;
+  logic sat_top;
 
   assign sat_top = !add_halve_r && (overflows(add_top_r.i) || overflows(add_top_r.q));
 
   always_ff @(posedge i_clk) begin
     round_top_r.i <= narrow(add_top_r.i, add_halve_r);
     round_top_r.q <= narrow(add_top_r.q, add_halve_r);
-    sat_tag_r     <= add_tag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -271,7 +300,6 @@ module tba_fft_bf
   assign o_tag       = tag_r;
   assign o_data      = round_top_r;
   assign o_sat       = sat_r;
-  assign o_sat_tag   = sat_tag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -290,9 +318,11 @@ module tba_fft_bf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sop_r |-> !armed_r)
   else $error("tba_fft_bf: output start without a pending job");
 
-  a_sat_tag_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(sat_tag_r))
-  else $error("tba_fft_bf: saturation without a job tag");
+  if (SAT_JOBS) begin : g_sat_job_check
+    a_sat_tag_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(o_sat_tag))
+    else $error("tba_fft_bf: saturation without a job tag");
+  end
 `endif
 
 endmodule

@@ -2,7 +2,8 @@
 module tba_fft_twiddle
   import tba_fft_pkg::*;
 #(
-    parameter int unsigned PAIR = 0
+    parameter int unsigned PAIR     = 0,
+    parameter bit          SAT_JOBS = 1'b0  // carry the job tag of every saturation
 ) (
     input  logic     i_clk,
     input  logic     i_rst_n,
@@ -13,7 +14,7 @@ module tba_fft_twiddle
     output fft_tag_t o_tag,
     output cplx18_t  o_data,
     output logic     o_sat,
-    output fft_tag_t o_sat_tag     // job of the saturated sample
+    output fft_tag_t o_sat_tag     // job of the saturated sample, zero without SAT_JOBS
 );
 
   localparam int unsigned SPAN_LOG2 = FFT_STAGES - 2 * PAIR;  // block of the pair
@@ -124,11 +125,8 @@ module tba_fft_twiddle
     endcase
   end
 
-  // DATA VALID AND JOB
-  // The tag register moves on at the next job's early start, while this job's last samples are
-  // still in the multiplier, so the job of each sample travels with it.
-  logic     [TW_LEAD+TW_LAT-2:0] check_r;
-  fft_tag_t [TW_LEAD+TW_LAT-2:0] check_tag_r;
+  // DATA VALID
+  logic [TW_LEAD+TW_LAT-2:0] check_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -136,10 +134,6 @@ module tba_fft_twiddle
     end else begin
       check_r <= {check_r[TW_LEAD+TW_LAT-3:0], in_job};
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    check_tag_r <= {check_tag_r[TW_LEAD+TW_LAT-3:0], i_sop_early ? i_tag : tag_r};
   end
 
   // MULTIPLY, TWO STAGES
@@ -220,15 +214,13 @@ module tba_fft_twiddle
   logic signed [RND_W-1:0] rnd_im;
   cplx18_t                 out_r;
   logic                    sat_r;
-  fft_tag_t                sat_tag_r;
 
   assign rnd_re = round_even(acc_re_r);
   assign rnd_im = round_even(acc_im_r);
 
   always_ff @(posedge i_clk) begin
-    out_r.i   <= clip(rnd_re);
-    out_r.q   <= clip(rnd_im);
-    sat_tag_r <= check_tag_r[TW_LEAD+TW_LAT-2];
+    out_r.i <= clip(rnd_re);
+    out_r.q <= clip(rnd_im);
   end
 
   always_ff @(posedge i_clk) begin
@@ -239,11 +231,27 @@ module tba_fft_twiddle
     end
   end
 
-  assign o_sop     = sop_r;
-  assign o_tag     = tag_r;
-  assign o_data    = out_r;
-  assign o_sat     = sat_r;
-  assign o_sat_tag = sat_tag_r;
+  assign o_sop  = sop_r;
+  assign o_tag  = tag_r;
+  assign o_data = out_r;
+  assign o_sat  = sat_r;
+
+  // JOB OF THE SATURATION
+  // The tag register moves on at the next job's early start, while this job's last samples are
+  // still in the multiplier, so the job of each sample travels with it.
+  if (SAT_JOBS) begin : g_sat_job
+    fft_tag_t [TW_LEAD+TW_LAT-2:0] check_tag_r;
+    fft_tag_t                      sat_tag_r;
+
+    always_ff @(posedge i_clk) begin
+      check_tag_r <= {check_tag_r[TW_LEAD+TW_LAT-3:0], i_sop_early ? i_tag : tag_r};
+      sat_tag_r   <= check_tag_r[TW_LEAD+TW_LAT-2];
+    end
+
+    assign o_sat_tag = sat_tag_r;
+  end else begin : g_no_sat_job
+    assign o_sat_tag = '0;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -260,9 +268,11 @@ module tba_fft_twiddle
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_r[0] |-> (exp_r < EXP_LIMIT))
   else $error("tba_fft_twiddle: exponent %0d out of range", exp_r);
 
-  a_sat_tag_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(sat_tag_r))
-  else $error("tba_fft_twiddle: saturation without a job tag");
+  if (SAT_JOBS) begin : g_sat_job_check
+    a_sat_tag_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(o_sat_tag))
+    else $error("tba_fft_twiddle: saturation without a job tag");
+  end
 `endif
 
 endmodule

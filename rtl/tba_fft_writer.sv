@@ -2,11 +2,16 @@
 module tba_fft_writer
   import tba_pkg::*;
   import tba_fft_pkg::*;
-(
+#(
+    parameter bit SAT_JOBS = 1'b0  // carry the job tag of every saturation
+) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_sop,
+    // Read only with SAT_JOBS
+    /* verilator lint_off UNUSEDSIGNAL */
     input  fft_tag_t                i_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  page_list_t              i_pages,
     input  job_id_t                 i_id,
     input  cplx18_t                 i_data,
@@ -35,7 +40,6 @@ module tba_fft_writer
   page_list_t                 pages_r;
   page_list_t                 pages;
   job_id_t                    id_r;
-  fft_tag_t                   tag_r;  // job of the sample in the rounding stage
 
   assign pos    = i_sop ? '0 : pos_r;
   assign in_job = i_sop || run_r;
@@ -56,7 +60,6 @@ module tba_fft_writer
     if (i_sop) begin
       pages_r <= i_pages;
       id_r    <= i_id;
-      tag_r   <= i_tag;
     end
   end
 
@@ -112,22 +115,20 @@ module tba_fft_writer
     return value[RND_W-1] ? SAT_MIN : SAT_MAX;
   endfunction
 
-  logic                  pool_we_r;
-  logic     [PAGE_W-1:0] pool_page_r;
-  logic     [       7:0] pool_addr_r;
-  cplx16_t               pool_wdata_r;
-  logic                  done_valid_r;
-  job_id_t               done_r;
-  logic                  sat_r;
-  fft_tag_t              sat_tag_r;
-  logic                  last_written_r;
+  logic                 pool_we_r;
+  logic    [PAGE_W-1:0] pool_page_r;
+  logic    [       7:0] pool_addr_r;
+  cplx16_t              pool_wdata_r;
+  logic                 done_valid_r;
+  job_id_t              done_r;
+  logic                 sat_r;
+  logic                 last_written_r;
 
   always_ff @(posedge i_clk) begin
     pool_page_r    <= page_r;
     pool_addr_r    <= addr_r;
     pool_wdata_r.i <= clip(rnd_i_r);
     pool_wdata_r.q <= clip(rnd_q_r);
-    sat_tag_r      <= tag_r;
     if (last_r) begin
       done_r <= last_id_r;
     end
@@ -154,7 +155,23 @@ module tba_fft_writer
   assign o_done_valid = done_valid_r;
   assign o_done       = done_r;
   assign o_sat        = sat_r;
-  assign o_sat_tag    = sat_tag_r;
+
+  // JOB OF THE SATURATION
+  if (SAT_JOBS) begin : g_sat_job
+    fft_tag_t tag_r;  // job of the sample in the rounding stage
+    fft_tag_t sat_tag_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_sop) begin
+        tag_r <= i_tag;
+      end
+      sat_tag_r <= tag_r;
+    end
+
+    assign o_sat_tag = sat_tag_r;
+  end else begin : g_no_sat_job
+    assign o_sat_tag = '0;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -166,9 +183,11 @@ module tba_fft_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid_r |-> $past(pool_we_r))
   else $error("tba_fft_writer: done without the last write before it");
 
-  a_sat_tag_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(sat_tag_r))
-  else $error("tba_fft_writer: saturation without a job tag");
+  if (SAT_JOBS) begin : g_sat_job_check
+    a_sat_tag_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(o_sat_tag))
+    else $error("tba_fft_writer: saturation without a job tag");
+  end
 `endif
 
 endmodule

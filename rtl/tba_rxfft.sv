@@ -286,7 +286,9 @@ module tba_rxfft
     fft_job.pages     = virtual_pages(rot_tag.entry);
   end
 
-  tba_fft u_fft (
+  tba_fft #(
+      .SAT_JOBS(1'b1)
+  ) u_fft (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_bin_valid     (rot_valid),

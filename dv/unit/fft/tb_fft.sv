@@ -55,7 +55,9 @@ module tb_fft;
   logic      [ N_TAG-1:0] sat_job_valid;
   job_id_t   [ N_TAG-1:0] sat_job;
 
-  tba_fft u_dut (
+  tba_fft #(
+      .SAT_JOBS(1'b1)
+  ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_bin_valid     (bin_valid),
