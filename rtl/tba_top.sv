@@ -349,14 +349,16 @@ module tba_top
   );
 
   // IFFT
-  // The downlink counts FFT saturation per cycle and keeps no per-symbol status, so the job lanes
-  // of the saturation event are left unused.
+  // The downlink counts FFT saturation per cycle and keeps no per-symbol status, so the FFT is
+  // built without the job lanes of the saturation event.
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [tba_fft_pkg::N_TAG-1:0] fft_sat_job_valid;
   job_id_t [tba_fft_pkg::N_TAG-1:0] fft_sat_job;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  tba_fft u_fft (
+  tba_fft #(
+      .SAT_JOBS(1'b0)
+  ) u_fft (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bin_valid      (bin_valid),
