@@ -97,6 +97,9 @@ one job while the late stages and the output still work on the one before.
 names only the job whose sample saturated, never a neighbour, and the last
 cycle in which it can name a job is that job's ``o_job_done_valid`` cycle.
 Outside a lane's high cycles ``o_sat_job`` carries no meaning.
+The lanes are built only when the parameter ``SAT_JOBS`` is 1, as in the
+receive instance in ``tba_rxfft``. The downlink instance in ``tba_top`` is built
+without them (``SAT_JOBS`` of 0), and there both lane outputs are held at zero.
 
 Shift schedule
 ~~~~~~~~~~~~~~
