@@ -2,8 +2,9 @@
 module tba_fft_bf
   import tba_fft_pkg::*;
 #(
-    parameter int unsigned DELAY  = 1024,
-    parameter bit          ROTATE = 1'b0   // second stage of a radix-2^2 pair
+    parameter int unsigned DELAY    = 1024,
+    parameter bit          ROTATE   = 1'b0,  // second stage of a radix-2^2 pair
+    parameter bit          SAT_JOBS = 1'b0   // carry the job tag of every saturation
 ) (
     input  logic     i_clk,
     input  logic     i_rst_n,
@@ -15,7 +16,8 @@ module tba_fft_bf
     output logic     o_sop_early,
     output fft_tag_t o_tag,
     output cplx18_t  o_data,
-    output logic     o_sat
+    output logic     o_sat,
+    output fft_tag_t o_sat_tag     // job of the saturated sample, zero without SAT_JOBS
 );
 
   localparam int unsigned DELAY_LOG2 = $clog2(DELAY);
@@ -180,6 +182,20 @@ module tba_fft_bf
 
     assign sat_bot = !add_halve_r && (overflows(add_bot_r.i) || overflows(add_bot_r.q));
 
+    // Job of the saturation
+    if (SAT_JOBS) begin : g_sat_job
+      fft_tag_t sat_tag_r;
+
+      // The tag register loads with sample 0, so it always names the job in the add stage
+      always_ff @(posedge i_clk) begin
+        sat_tag_r <= tag_r;
+      end
+
+      assign o_sat_tag = sat_tag_r;
+    end else begin : g_no_sat_job
+      assign o_sat_tag = '0;
+    end
+
   end else begin : g_feedforward
 
     // Short stages keep the input and the differences in flops instead of a loop
@@ -232,6 +248,33 @@ module tba_fft_bf
 
     assign sat_bot = 1'b0;
 
+    // Job of the saturation
+    // A difference leaves after the next job has started, so its tag runs beside it
+    if (SAT_JOBS) begin : g_sat_job
+      fft_tag_t             tag_now;
+      fft_tag_t [DELAY-1:0] diff_tag_r;
+      fft_tag_t             add_tag_r;
+      fft_tag_t             sat_tag_r;
+
+      assign tag_now = i_sop ? i_tag : tag_r;
+
+      always_ff @(posedge i_clk) begin
+        diff_tag_r[0] <= tag_now;
+        for (int unsigned k = 1; k < DELAY; k++) begin
+          diff_tag_r[k] <= diff_tag_r[k-1];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        add_tag_r <= bf ? tag_now : diff_tag_r[DELAY-1];
+        sat_tag_r <= add_tag_r;
+      end
+
+      assign o_sat_tag = sat_tag_r;
+    end else begin : g_no_sat_job
+      assign o_sat_tag = '0;
+    end
+
   end
 
   // ROUND STAGE
@@ -274,6 +317,12 @@ module tba_fft_bf
   a_sop_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sop_r |-> !armed_r)
   else $error("tba_fft_bf: output start without a pending job");
+
+  if (SAT_JOBS) begin : g_sat_job_check
+    a_sat_tag_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(o_sat_tag))
+    else $error("tba_fft_bf: saturation without a job tag");
+  end
 `endif
 
 endmodule

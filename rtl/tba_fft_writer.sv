@@ -2,10 +2,16 @@
 module tba_fft_writer
   import tba_pkg::*;
   import tba_fft_pkg::*;
-(
+#(
+    parameter bit SAT_JOBS = 1'b0  // carry the job tag of every saturation
+) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_sop,
+    // Read only with SAT_JOBS
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fft_tag_t                i_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  page_list_t              i_pages,
     input  job_id_t                 i_id,
     input  cplx18_t                 i_data,
@@ -15,7 +21,8 @@ module tba_fft_writer
     output cplx16_t                 o_pool_wdata,
     output logic                    o_done_valid,
     output job_id_t                 o_done,
-    output logic                    o_sat
+    output logic                    o_sat,
+    output fft_tag_t                o_sat_tag      // job of the saturated sample
 );
 
   localparam int unsigned OUT_W = 16;
@@ -149,6 +156,23 @@ module tba_fft_writer
   assign o_done       = done_r;
   assign o_sat        = sat_r;
 
+  // JOB OF THE SATURATION
+  if (SAT_JOBS) begin : g_sat_job
+    fft_tag_t tag_r;  // job of the sample in the rounding stage
+    fft_tag_t sat_tag_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_sop) begin
+        tag_r <= i_tag;
+      end
+      sat_tag_r <= tag_r;
+    end
+
+    assign o_sat_tag = sat_tag_r;
+  end else begin : g_no_sat_job
+    assign o_sat_tag = '0;
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_job_spacing :
@@ -158,6 +182,12 @@ module tba_fft_writer
   a_done_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_valid_r |-> $past(pool_we_r))
   else $error("tba_fft_writer: done without the last write before it");
+
+  if (SAT_JOBS) begin : g_sat_job_check
+    a_sat_tag_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) sat_r |-> !$isunknown(o_sat_tag))
+    else $error("tba_fft_writer: saturation without a job tag");
+  end
 `endif
 
 endmodule

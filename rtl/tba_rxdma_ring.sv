@@ -159,6 +159,25 @@ module tba_rxdma_ring
   assign hdr_ok  = i_b_hdr && !i_b_err;
   assign hdr_err = i_b_hdr && i_b_err;
 
+  // RESTART FROM ERROR
+  // A restart is a rise of RUN. The register file drops RUN from the second
+  // cycle after the header error, and the level reaches the ring two cycles
+  // late, so in its first three cycles in ERROR the ring may still see a
+  // rise written before the error. Rises count from the fourth cycle on.
+  localparam logic [1:0] ERR_SETTLED = 2'd3;
+
+  logic [1:0] err_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_age_r <= '0;
+    end else if (hdr_err) begin
+      err_age_r <= '0;
+    end else if (state_r == RXR_ERROR && err_age_r != ERR_SETTLED) begin
+      err_age_r <= err_age_r + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= SL_IDLE;
@@ -240,7 +259,9 @@ module tba_rxdma_ring
           RXR_STOPPED:  if (run_d_r[1]) state_r <= RXR_RUNNING;
           RXR_RUNNING:  if (!run_d_r[1]) state_r <= RXR_STOPPING;
           RXR_STOPPING: if (phase_r == SL_IDLE) state_r <= RXR_STOPPED;
-          default:      if (run_d_r[1] && !run_prev_r) state_r <= RXR_RUNNING;
+          default: begin
+            if (run_d_r[1] && !run_prev_r && err_age_r == ERR_SETTLED) state_r <= RXR_RUNNING;
+          end
         endcase
       end
     end

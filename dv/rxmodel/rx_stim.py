@@ -51,6 +51,7 @@ import zlib
 import numpy as np
 from scipy.signal import firwin, resample_poly
 
+import fft_range as fr
 import rx_model as rm
 import synth_capture as sc  # dv/model, on the path through rx_model
 
@@ -74,6 +75,8 @@ KEYS.update({"prach_level": float, "prach_occasions": int, "prach_margin": int,
 SECOND_LOCK_KEYS = ("n_rb0", "n_rb1", "comp0", "comp1", "en0", "en1", "cp_mask0", "cp_mask1",
                     "fft_adv0", "fft_adv1", "tdd_pattern", "uppts")
 KEYS.update({key + "_2": int for key in SECOND_LOCK_KEYS})
+KEYS.update({"%s%d_2" % (key, car): int for key in PRACH_CAR_KEYS for car in range(2)})
+KEYS["relock_after_prach"] = int
 IGNORED_KEYS = ("test",)
 
 CHANNEL_MHZ = {6: 1.4, 15: 3.0, 25: 5.0, 50: 10.0, 75: 15.0, 100: 20.0}
@@ -481,6 +484,23 @@ def prach_end(lock, count, margin):
     return end
 
 
+def prach_second_keys(keys):
+    """PRACH settings of the second lock, from the keys ending in _2."""
+    return {k[:-2]: v for k, v in keys.items() if k.startswith("prach_") and k.endswith("_2")}
+
+
+def prach_relock_cycle(lock, delay):
+    """Relock `delay` cycles after the last sequence sample of the first
+    repetition of the lock's first taken occasion, so that a capture on every
+    PRACH carrier is cut before its first job can leave."""
+    probe = dict(lock, relock_cycle=lock["s0"] + 3 * rm.FRAME_CYC, reset_cycle=None)
+    plan = [o for o in rm.prach_plan([probe], 0) if o["state"] == "taken"]
+    if not plan:
+        raise rm.RxError("the PRACH settings give no occasion to cut")
+    first = rm.prach_repetitions([probe], plan[:1], probe["relock_cycle"], 0)[0]
+    return first["last_cycle"] + delay
+
+
 def draw_preambles(rng, case, occasions, rel_db):
     """Root, cyclic shift, delay and antenna phases of every occasion that may be taken."""
     out = {}
@@ -768,6 +788,103 @@ def expect_saturation(case, iq, skips):
                 counters.pop("sat_fft", None)
 
 
+# FFT SATURATION
+
+
+SAT_OVER = 4.0  # tone bin of a chosen job, of full scale
+SAT_FAR = 2.0  # chosen jobs peak this far above the saturated threshold
+SAT_CLEAR_MOST = 0.75  # every other job's largest stage, of full scale
+SAT_TONE_BIN = 5  # subcarrier 6N + 5
+SAT_TONE_GUARD = 64  # Ts of zeros either side of the tone for the interpolator
+# (symbol of the carrier, carrier, antenna) of sat_neighbours: inner and outer
+# streams of both carriers, each with clear symbol times in between
+SAT_NEIGHBOURS = ((1, 1, 1), (3, 0, 2), (5, 0, 0), (7, 1, 3))
+# sat_prach: stream 7 in symbol 13 of subframe 0 and symbol 10 of subframe 1,
+# whose windows end while the two repetitions of a format 2 occasion in
+# subframe 0 finish their capture
+SAT_PRACH = ((13, 1, 3), (24, 1, 3))
+KEYS.update({"sat_car": int, "sat_ant": int, "sat_index": int, "sat_over": float})
+
+
+def saturation_targets(test, keys):
+    if test.startswith("sat_neighbours"):
+        return list(SAT_NEIGHBOURS)
+    if test.startswith("sat_prach"):
+        return list(SAT_PRACH)
+    return [(keys.get("sat_index", 2), keys.get("sat_car", 0), keys.get("sat_ant", 1))]
+
+
+def tone_at_adc(case, symbol, ant, amplitude):
+    """(adc.hex lines, samples) of a tone on bin SAT_TONE_BIN of one window:
+    exactly the window's 2048 stream samples, interpolated and mixed as the
+    carrier's signal is. The CP before the next window (144 Ts or more) is
+    longer than the interpolator and the DDC together, so no other window of
+    the stream sees it."""
+    car = symbol["car"]
+    lock = case.locks[symbol["lock"]]
+    begin = symbol["frame"] * rm.FRAME_TS + symbol["win_start"] - SAT_TONE_GUARD
+    n = np.arange(rm.NFFT + 2 * SAT_TONE_GUARD) - SAT_TONE_GUARD
+    inside = (n >= 0) & (n < rm.NFFT)
+    wave = amplitude * np.exp(2j * np.pi * (SAT_TONE_BIN + 0.5) * n / rm.NFFT) * inside
+    up = resample_poly(wave, rm.ADC_PER_TS, 1, window=upsampler())
+    adc_n = begin * rm.ADC_PER_TS + np.arange(up.size)
+    mix = np.exp(2j * np.pi * carrier_phase(lock, car, adc_n) / rm.PHASE_MOD)
+    return case.lock_line(symbol["lock"]) + adc_n, up * mix
+
+
+def add_saturation(case, iq, skips, keys):
+    """Tones that saturate the FFT in the chosen jobs only, checked against
+    the model's stage peaks of every job. The FFT counter is left to the
+    checker, the DDC, PRACH and packer counters stay at zero."""
+    over = keys.get("sat_over", SAT_OVER)
+    chosen = []
+    for index, car, ant in saturation_targets(case.test, keys):
+        own = [s for s in case.symbols if s["lock"] == 0 and s["car"] == car]
+        if not 1 <= index < len(own) - 1 or not all(s["required"] for s in own[index - 1:index + 2]):
+            raise rm.RxError("symbol %d of carrier %d needs a required symbol either side"
+                             % (index, car))
+        symbol = own[index]
+        if symbol["comp"]:
+            raise rm.RxError("carrier %d carries a saturating symbol and must be uncompressed,"
+                             " since its saturated bins would saturate the packer" % car)
+        bank = case.bank(symbol["lock"], symbol["frame"])
+        gain = bank["gain"][car][ant] / rm.tm.U15
+        amplitude = over * fr.FULL_SCALE * (1 << rm.shift_count(symbol["fft_shift"])) / rm.NFFT
+        lines, tone = tone_at_adc(case, symbol, ant, amplitude / gain)
+        if lines.min() < 0 or lines.max() >= iq.shape[0]:
+            raise rm.RxError("the tone lies outside the ADC samples")
+        real = iq[lines, ant, 0] + tone.real
+        imag = iq[lines, ant, 1] + tone.imag
+        if min(real.min(), imag.min()) < -32768 or max(real.max(), imag.max()) > 32767:
+            raise rm.RxError("the tone clips at the ADC")
+        iq[lines, ant, 0] = np.round(real)
+        iq[lines, ant, 1] = np.round(imag)
+        chosen.append(fr.job_key(symbol, ant))
+
+    model = rm.RxModel(case, iq[:, :, 0] + 1j * iq[:, :, 1], skips)
+    if model.stream_peak() > SAT_NEAR_DDC:
+        raise rm.RxError("a stream sample comes near saturation in the DDC")
+    hot, cold = [], []
+    for symbol in case.symbols:
+        for ant in range(rm.N_ANT):
+            peak = fr.symbol_peak(model, symbol, ant)
+            (hot if fr.job_key(symbol, ant) in chosen else cold).append(peak)
+    for rep in case.data.get("prach", []):
+        for ant in range(rm.N_ANT):
+            cold.append(fr.stage_peak(model.prach_capture(rep, ant), rep["fft_shift"], False))
+    if min(hot) < SAT_FAR * fr.SATURATED_ABOVE:
+        raise rm.RxError("a chosen job peaks at %.2f of full scale, below %.2f"
+                         % (min(hot) / fr.FULL_SCALE, SAT_FAR * fr.SATURATED_ABOVE / fr.FULL_SCALE))
+    if max(cold) > SAT_CLEAR_MOST * fr.FULL_SCALE:
+        raise rm.RxError("a job that must not saturate peaks at %.2f of full scale, above %.2f"
+                         % (max(cold) / fr.FULL_SCALE, SAT_CLEAR_MOST))
+    case.data["sat"] = {"jobs": chosen, "over": over}
+    case.expect_counters.pop("sat_fft", None)
+    print("FFT saturation in %d jobs at %.2f to %.2f of full scale, %d other jobs at most %.2f"
+          % (len(hot), min(hot) / fr.FULL_SCALE, max(hot) / fr.FULL_SCALE, len(cold),
+             max(cold) / fr.FULL_SCALE))
+
+
 # FILES FOR THE TESTBENCH
 
 
@@ -813,11 +930,49 @@ def write_tb(path, case):
         handle.write("\n".join(out) + "\n")
 
 
+# POOL WORST CASE
+
+
+POOL_WORST_SETTINGS = {
+    "en0": 1, "en1": 1, "n_rb0": 100, "n_rb1": 100, "comp0": 0, "comp1": 0,
+    "cp_mask0": 0, "cp_mask1": 0, "fft_adv0": 0, "fft_adv1": 0, "tdd_pattern": rm.FDD_PATTERN,
+    "prach_en0": 1, "prach_en1": 1, "prach_format0": 2, "prach_format1": 2,
+    "prach_mask0": 1 << 9, "prach_mask1": 1 << 9, "prach_even0": 0, "prach_even1": 0,
+    "commit": 1,
+}
+
+
+def pool_worst_keys(test, keys):
+    """Settings of the pool's worst case: both carriers at full load with
+    normal CP and FFT_ADV 0, format 2 in subframe 9 on both, and a commit
+    that raises FFT_ADV to 127 at the start of frame 1. Format 2 is the one
+    long format whose first repetition ends next to a symbol boundary (its
+    CP and first sequence make 30,816 Ts, 96 more than a subframe), so its
+    first repetition ends just after the last windows of the frame and its
+    second runs in subframe 0."""
+    if not test.startswith("pool_worst"):
+        return keys
+    out = dict(POOL_WORST_SETTINGS)
+    out.update(keys)
+    return out
+
+
+def pool_worst_bank(test, bank, second):
+    """Frame 1 bank of the worst case: frame 0's settings with FFT_ADV 127."""
+    if not test.startswith("pool_worst"):
+        return second
+    out = {name: list(value) if isinstance(value, list) else value for name, value in bank.items()}
+    out["gain"] = [list(row) for row in bank["gain"]]
+    out["frame"] = 1
+    out["fft_adv"] = [127, 127]
+    return out
+
+
 # GENERATOR
 
 
 def generate(rundir, seed, test, keys=None):
-    keys = dict(keys or {})
+    keys = pool_worst_keys(test, dict(keys or {}))
     flags = name_flags(test)
     if keys.get("relock"):
         flags.add("relock")
@@ -878,6 +1033,8 @@ def generate(rundir, seed, test, keys=None):
         return end
 
     end = lock_end_after(locks[0])
+    if kind and "relock_after_prach" in keys:
+        end = prach_relock_cycle(locks[0], keys["relock_after_prach"])
     resets = []
 
     # SECOND BANK AT FRAME 1 OF THE SAME LOCK
@@ -893,6 +1050,7 @@ def generate(rundir, seed, test, keys=None):
         for name in rm.PRACH_SETTINGS + ("prach_prb",):
             if name in bank:
                 second[name] = list(bank[name])
+        second = pool_worst_bank(test, bank, second)
         locks[0]["banks"].append(second)
         end = max(end, end_after_commit(locks[0], count, margin))
 
@@ -914,8 +1072,8 @@ def generate(rundir, seed, test, keys=None):
         pulse_2 = end + keys.get("relock_gap", RELOCK_GAP)
         locks.append(lock_entry(rng, keys, pulse_2, phase, second, False))
         if kind:
-            draw_prach(prach_rng, kind, formats, {}, second, locks[1]["sfn_init"], level_lsb,
-                       rel_db)
+            draw_prach(prach_rng, kind, formats, prach_second_keys(keys), second,
+                       locks[1]["sfn_init"], level_lsb, rel_db)
         end = lock_end_after(locks[1])
     run_cycles = end
 
@@ -987,6 +1145,8 @@ def generate(rundir, seed, test, keys=None):
         if not iq[line].any():
             iq[line, 0, 0] = 1
 
+    if test.startswith("sat_"):
+        add_saturation(case, iq, skips, keys)
     expect_saturation(case, iq, skips)
 
     stim.case = case

@@ -17,9 +17,7 @@ module tb_rxdma;
     int           ring;
     int           ant;
     int           n_bins;
-    int           first_pos;
-    int           space;       // read positions, 2048 for symbols and 1024 for PRACH
-    int           n_pages;
+    int           n_pages;     // pages holding the bins, the FFT has returned the others
     int           vals[$];     // wanted bins in read order, Q in [31:16]
     byte unsigned bytes[$];    // block data before padding
     int           beats;
@@ -266,8 +264,9 @@ module tb_rxdma;
     j.beats = (j.bytes.size() + 15) / 16;
   endfunction
 
+  // The FFT leaves wanted bin k at position k of the job's pages
   function automatic int pos_of(job_c j, int k);
-    return (j.first_pos + k) % j.space;
+    return k;
   endfunction
 
   // One wanted bin: rails, exponent boundaries, or a random level per RB
@@ -306,19 +305,13 @@ module tb_rxdma;
     j.job.fft_shift = 11'($urandom);
     j.job.last_of_sf = last_of_sf;
     if (j.job.prach) begin
-      int h1 = (fmt == 4) ? 69 : 419;
-      j.space = 1024;
-      j.first_pos = 1024 - h1;
       j.n_bins = (fmt == 4) ? 139 : 839;
-      j.n_pages = PRACH_PAGES;
     end else begin
-      j.space = 2048;
-      j.first_pos = 2048 - 6 * n_rb;
       j.n_bins = 12 * n_rb;
-      j.n_pages = PAGES_PER_SYM;
     end
     for (int p = 0; p < 8; p++) j.page_last_k[p] = -1;
     if (lost) j.n_bins = 0;
+    j.n_pages = (j.n_bins + 255) / 256;
     for (int k = 0; k < j.n_bins; k++) begin
       int vi;
       int vq;
@@ -548,9 +541,15 @@ module tb_rxdma;
     direct_q.delete();
   endfunction
 
+  // Page fields past the job's own pages name pages the FFT gave back, which may be anyone's now
   function automatic void alloc_pages(job_c j);
-    for (int p = 0; p < j.n_pages; p++) begin
-      int k = $urandom_range(free_pages.size() - 1);
+    for (int p = 0; p < PAGES_PER_SYM; p++) begin
+      int k;
+      if (p >= j.n_pages) begin
+        j.job.pages[p] = RX_PAGE_W'($urandom_range(RX_N_PAGE - 1));
+        continue;
+      end
+      k = $urandom_range(free_pages.size() - 1);
       j.job.pages[p] = RX_PAGE_W'(free_pages[k]);
       free_pages.delete(k);
       for (int w = 0; w < 256; w++) pool_mem[j.job.pages[p]][w] = $urandom;
@@ -652,6 +651,8 @@ module tb_rxdma;
   int  w_lasts;
   longint last_b_t;
   int  aw_stall_pct, w_stall_pct, lat_min, lat_max, lat_long_pct, data_err_pct;
+  bit  hdr_slverr;        // header errors answered SLVERR only
+  int  n_aw_ring[N_RING]; // bursts by ring region
 
   job_c   in_job;
   int     in_beat;
@@ -783,14 +784,13 @@ module tb_rxdma;
           if (!found && !j.freed[p] && j.job.pages[p] == pk_free_page) begin
             longint due;
             found = 1'b1;
-            if (j.page_last_k[p] >= 0) begin
-              if (j.rd_idx <= j.page_last_k[p]) fail($sformatf("job %0d page %0d freed before its last bin", j.id, pk_free_page));
-              due = j.last_rd[p];
-            end else begin
-              if (j.rd_idx != j.n_bins) fail($sformatf("job %0d page %0d without wanted bins freed before the job ended", j.id, pk_free_page));
-              due = j.reads_end;
-            end
-            if (cycle - due > 12) fail($sformatf("job %0d page %0d freed %0d cycles late", j.id, pk_free_page, cycle - due));
+            // every page holds wanted bins, and goes back in the cycle of its last read
+            if (j.page_last_k[p] < 0 || j.rd_idx <= j.page_last_k[p])
+              fail($sformatf("job %0d page %0d freed before its last bin", j.id, pk_free_page));
+            due = j.last_rd[p];
+            if (cycle != due)
+              fail($sformatf("job %0d page %0d freed %0d cycles after its last read, expected 0", j.id, pk_free_page,
+                             cycle - due));
             j.freed[p] = 1'b1;
             j.n_freed++;
             free_pages.push_back(int'(pk_free_page));
@@ -864,6 +864,7 @@ module tb_rxdma;
       slot_c s;
       a.addr = longint'(awaddr);
       a.len = int'(awlen) + 1;
+      if (a.addr >= REGION && a.addr < REGION * (N_RING + 1)) n_aw_ring[a.addr/REGION-1]++;
       if (awsize != 3'd4 || awburst != 2'b01 || awid != '0 || awcache != 4'b0011 || awprot != 3'd0)
         fail($sformatf("AW attributes size %0d burst %0d id %0d cache %b prot %0d", awsize, awburst, awid, awcache, awprot));
       if (a.len > 64) fail($sformatf("burst of %0d beats", a.len));
@@ -942,7 +943,8 @@ module tb_rxdma;
       if (b.t <= last_b_t) b.t = last_b_t + 1;
       last_b_t = b.t;
       b.err = a.err;
-      b.resp = a.err ? ($urandom_range(1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR) : AXI_RESP_OKAY;
+      b.resp = a.err ? (((hdr_slverr && a.hdr) || $urandom_range(1)) ? AXI_RESP_SLVERR : AXI_RESP_DECERR) :
+                       AXI_RESP_OKAY;
       b.hdr = a.hdr;
       b.ant = a.ant;
       b.slot = a.slot;
@@ -1457,6 +1459,128 @@ module tb_rxdma;
     if (n_pub_ring[0] != 1100) fail($sformatf("%0d slots published", n_pub_ring[0]));
   endtask
 
+  // RUN of a STOPPING ring raised from one cycle before to two cycles after
+  // the SLVERR of its last header, with the next slot's first block waiting in
+  // the write master or offered just after the error. RUN reads 0 from the
+  // cycle after the ring enters ERROR, so every one of these writes is lost
+  // and the ring must hold ERROR until a later RUN write. Each case starts
+  // from reset, so that one failing case leaves the others clean.
+  task automatic test_err_run_race();
+    job_c js_a[4];
+    job_c js_c[4];
+    job_c js_d[4];
+    int   n_bad = 0;
+    src_direct = 1'b1;
+    car_rb = '{25, 25};
+    lost_pct = 0;
+    lat_long_pct = 100;
+    lat_min = 24;
+    lat_max = 60;
+    hdr_slverr = 1'b1;
+    for (int run_off = -1; run_off <= 2; run_off++) begin
+      for (int blk_off = -1; blk_off <= 3; blk_off++) begin
+        string  where = $sformatf("RUN at %0d, next block at %0d", run_off, blk_off);
+        slot_c  err_s;
+        longint t_err = -1;
+        bit     c_sent = 1'b0;
+        int     aw_seen;
+        int     pub_seen;
+        int     err_idx;
+        int     errors_before = n_errors;
+
+        do_reset(4);
+        rst_n = 1'b1;
+        default_cfg();
+        start_rings(4'b0001);
+
+        // slot whose header fails
+        make_slot_jobs(0, js_a);
+        make_slot_jobs(0, js_c);
+        make_slot_jobs(0, js_d);
+        hdr_err_next[0] = 1'b1;
+        pub_seen = n_pub_ring[0];
+        for (int a = 0; a < 4; a++) direct_block(js_a[a], 1'b0);
+        err_s = js_a[0].slot;
+        if (err_s == null || !err_s.accepted) begin
+          fail($sformatf("%s: slot with the failing header not started", where));
+          n_bad++;
+          continue;
+        end
+        err_idx = err_s.idx;
+        set_run(0, 1'b0);
+        if (state_m[0] != RXR_STOPPING) fail($sformatf("%s: ring 0 not stopping", where));
+
+        fork
+          // next slot
+          begin
+            if (blk_off >= 0) begin
+              do @(negedge clk); while (t_err < 0 || cycle < t_err + blk_off);
+              direct_block(js_c[0], 1'b1);
+            end else begin
+              direct_block(js_c[0], 1'b0);
+            end
+            for (int a = 1; a < 4; a++) direct_block(js_c[a], 1'b0);
+            c_sent = 1'b1;
+          end
+          // RUN write and the ERROR override of the register file
+          begin
+            do begin
+              @(negedge clk);
+              foreach (b_q[i]) if (b_q[i].hdr && b_q[i].slot == err_s) t_err = b_q[i].t;
+            end while (t_err < 0);
+            if (cycle >= t_err + run_off) fail($sformatf("%s: header response too early", where));
+            while (cycle < t_err + run_off) @(negedge clk);
+            if (run_off < 2) ring_run[0] = 1'b1;
+            while (cycle < t_err + 2) @(negedge clk);
+            ring_run[0] = 1'b0;
+          end
+          // ERROR from the cycle after the response, and no burst of ring 0
+          begin
+            do @(negedge clk); while (t_err < 0 || cycle <= t_err);
+            aw_seen = n_aw_ring[0];
+            while (!c_sent || cycle < t_err + 64) begin
+              if (ring_state[0] != RXR_ERROR) begin
+                fail($sformatf("%s: ring 0 state %0d %0d cycles after the header error", where, ring_state[0],
+                               cycle - t_err));
+                break;
+              end
+              @(negedge clk);
+            end
+          end
+        join
+
+        wait_idle();
+        if (state_m[0] != RXR_ERROR) fail($sformatf("%s: model ring 0 not in ERROR", where));
+        check_states(where);
+        if (n_aw_ring[0] != aw_seen) fail($sformatf("%s: %0d bursts of ring 0 after the header error", where,
+                                                     n_aw_ring[0] - aw_seen));
+        if (js_c[0].slot == null || js_c[0].slot.accepted) fail($sformatf("%s: next slot started in ERROR", where));
+        if (prod_m[0] != err_idx || int'(ring_prod[0]) != err_idx)
+          fail($sformatf("%s: PROD %0d, expected %0d", where, ring_prod[0], err_idx));
+        if (err_slot_m[0] != err_idx || int'(ring_err_slot[0]) != err_idx)
+          fail($sformatf("%s: error slot %0d, expected %0d", where, ring_err_slot[0], err_idx));
+        if (n_pub_ring[0] != pub_seen) fail($sformatf("%s: slot published across the header error", where));
+
+        // later RUN write, then the held slot goes to the failed index
+        set_run(0, 1'b1);
+        check_states($sformatf("%s, restart", where));
+        for (int a = 0; a < 4; a++) direct_block(js_d[a], 1'b0);
+        wait_idle();
+        if (js_d[0].slot == null || !js_d[0].slot.accepted || js_d[0].slot.idx != err_idx)
+          fail($sformatf("%s: slot after the restart not written at index %0d", where, err_idx));
+        if (n_pub_ring[0] != pub_seen + 1)
+          fail($sformatf("%s: %0d slots published after the restart", where, n_pub_ring[0] - pub_seen));
+        check_counts(where);
+        if (n_errors != errors_before) n_bad++;
+        $display("tb_rxdma: %s: %0s", where, (n_errors == errors_before) ? "ok" : "FAILED");
+      end
+    end
+    @(negedge clk);
+    src_direct = 1'b0;
+    if (n_bad != 0) fail($sformatf("%0d of 20 cases failed", n_bad));
+    if (n_hdr_err != 20) fail($sformatf("%0d header errors", n_hdr_err));
+  endtask
+
   // WATCHDOG
   initial begin
     longint limit;
@@ -1490,6 +1614,7 @@ module tb_rxdma;
     lat_max = LAT_MAX;
     lat_long_pct = 20;
     data_err_pct = 0;
+    hdr_slverr = 1'b0;
     consumer_gap = 200;
     prach_pct = 25;
     lost_pct = 5;
@@ -1522,6 +1647,7 @@ module tb_rxdma;
       "flush": test_flush();
       "reset": test_reset();
       "wrap": test_wrap();
+      "err_run_race": test_err_run_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -60,6 +60,12 @@ module tb_rxwin;
   rx_job_t                               fft_job;
   logic                                  free_valid;
   logic [RX_PAGE_W-1:0]                  free_page;
+  logic                                  win_tail;
+  logic                                  sym_tail;
+  bit                                    tail_off;  // the gate test lets PRACH jobs start in even symbols' tails
+  logic                                  fft_ret_valid;
+  logic [RX_PAGE_W-1:0]                  fft_ret_page;
+  logic                                  fft_ret_ready;
   logic [RX_PAGE_W:0]                    free_cnt;
   logic [RX_PAGE_W:0]                    free_min;
   logic [$clog2(RX_SYM_QUEUE+1)-1:0]     sym_room;
@@ -107,6 +113,7 @@ module tb_rxwin;
       .o_pool_wdata (win_wr_data),
       .o_job_valid  (win_job_valid),
       .o_job        (win_job),
+      .o_sym_tail   (win_tail),
       .o_busy       (win_busy),
       .o_evt        (win_evt)
   );
@@ -119,6 +126,7 @@ module tb_rxwin;
       .i_sym_job         (win_job),
       .i_prach_job_valid (prach_job_valid),
       .i_prach_job       (prach_job),
+      .i_sym_tail        (sym_tail),
       .o_job_valid       (fft_job_valid),
       .o_job             (fft_job),
       .i_job_ready       (fft_job_ready),
@@ -126,6 +134,9 @@ module tb_rxwin;
       .i_prach_take      (prach_take),
       .o_page_ready      (page_ready),
       .o_page            (page),
+      .i_fft_ret_valid   (fft_ret_valid),
+      .i_fft_ret_page    (fft_ret_page),
+      .o_fft_ret_ready   (fft_ret_ready),
       .i_win_ret_valid   (win_ret_valid),
       .i_win_ret_page    (win_ret_page),
       .o_win_ret_ready   (win_ret_ready),
@@ -140,6 +151,8 @@ module tb_rxwin;
       .o_free_min        (free_min),
       .o_busy            (sched_busy)
   );
+
+  assign sym_tail = win_tail && !tail_off;
 
   // Window samples never wait, so a capture write waits while a window writes
   assign prach_wready = !win_we;
@@ -190,6 +203,9 @@ module tb_rxwin;
       .i_done_valid      (done_valid),
       .i_done_ready      (1'b1),
       .i_done_job        (done_job),
+      .i_fft_ret_valid   (fft_ret_valid),
+      .i_fft_ret_ready   (fft_ret_ready),
+      .i_fft_ret_page    (fft_ret_page),
       .i_win_ret_valid   (win_ret_valid),
       .i_win_ret_ready   (win_ret_ready),
       .i_win_ret_page    (win_ret_page),
@@ -472,6 +488,9 @@ module tb_rxwin;
     if (prach_gate && phase == 0 && open_win[0].size() != 0 && open_win[0][0].start + NFFT - 1 == n + 700
         && open_win[0][0].rec.symbol % 2 == 0)
       cap_pair = 2;
+    // The gate needs a PRACH job to start at a window's end, which the tail
+    // hold forbids, so it is lifted in even symbols only
+    if (prach_gate && open_win[0].size() != 0) tail_off = (open_win[0][0].rec.symbol % 2 == 0);
     stream = stream_at[phase];
     if (driving && stream >= 0) begin
       longint pos = n - lock_n;
@@ -546,10 +565,13 @@ module tb_rxwin;
 
   // FFT AND PACKER MODEL
   // The FFT stage takes one job at a time and reads its pages through the
-  // FFT port, checking every sample, then writes the inverted samples back
-  // through the same port while it reads the next job. The packer then reads
-  // them through the window port and frees each page free_delay cycles after
-  // its last read, as the bin packer does.
+  // FFT port, checking every sample, and returns each page the packer does
+  // not read after its last read. A symbol job lists the pages of its last
+  // keep parts first, so part j is read from list entry (j + keep) mod 8. It then writes the inverted samples of
+  // positions 0 up to the job's bin count back through the same port while
+  // it reads the next job. The packer reads them through the window port and
+  // frees each page free_delay cycles after its last read, as the bin packer
+  // does.
   typedef struct {
     longint               due;
     logic [RX_PAGE_W-1:0] page;
@@ -559,6 +581,8 @@ module tb_rxwin;
     rx_job_t job;
     int      key;
     int      samples;
+    int      bin_count;  // bins the packer sends: 12 N, or 839 (format 4: 139) for PRACH
+    int      keep;  // pages holding them
   } model_job_t;
 
   bit         fft_hold;
@@ -583,6 +607,8 @@ module tb_rxwin;
   int         pack_received;
   int         pack_bad;
   free_t      free_q[$];
+  logic [RX_PAGE_W-1:0] fft_ret_q[$];
+  int         fft_returns;
   int         model_pages;  // pages the model holds: taken from the scheduler, not yet freed
   int         jobs_good;
   int         jobs_lost;
@@ -601,6 +627,7 @@ module tb_rxwin;
   bit         push_prev;
   int         prach_waiting;  // PRACH jobs pushed and not yet taken by the FFT
   int         gate_hits;  // PRACH jobs taken in the cycle after a symbol push
+  int         tail_holds;  // cycles in a window's tail with a PRACH job waiting
   bit         ready_now;
 
   function automatic int page_count(input rx_job_t job);
@@ -652,6 +679,10 @@ module tb_rxwin;
         mj.samples = 0;
       end
     end
+    if (mj.samples == 0) mj.bin_count = 0;
+    else if (job.prach) mj.bin_count = (job.n_rb[2:0] == 3'd4) ? 139 : 839;
+    else mj.bin_count = 12 * int'(job.n_rb);
+    mj.keep = (mj.bin_count + PAGE_WORDS - 1) / PAGE_WORDS;
     model_pages += page_count(job);
   endtask
 
@@ -663,6 +694,9 @@ module tb_rxwin;
       wr_queue.delete();
       pack_queue.delete();
       free_q.delete();
+      fft_ret_q.delete();
+      fft_ret_valid <= 1'b0;
+      fft_returns = 0;
       sym_waiting.delete();
       model_pages = 0;
       prach_waiting = 0;
@@ -740,6 +774,7 @@ module tb_rxwin;
       // just as a symbol job enters an empty queue while the second PRACH
       // job waits.
       if (prach_job_valid) prach_waiting++;
+      if (sym_tail && prach_waiting > 0 && !(fft_job_valid && fft_job.prach)) tail_holds++;
       if (fft_job_valid && fft_job_ready && fft_job.prach) prach_waiting--;
       ready_now = !fft_active && !(fft_job_valid && fft_job_ready) && (!fft_hold || fft_allow > 0)
           && ($urandom_range(99) >= stall_pct);
@@ -761,9 +796,15 @@ module tb_rxwin;
       fft_rd_en <= 1'b0;
       if (fft_active && rd_issued < rd_job.samples) begin
         if (rd_gap == 0) begin
+          // a symbol job lists its last keep parts first
+          int slot;
+          slot = rd_job.job.prach ? rd_issued / PAGE_WORDS
+                                  : (rd_issued / PAGE_WORDS + rd_job.keep) % PAGES_PER_SYM;
           fft_rd_en <= 1'b1;
-          fft_rd_page <= rd_job.job.pages[rd_issued/PAGE_WORDS];
+          fft_rd_page <= rd_job.job.pages[slot];
           fft_rd_addr <= 8'(rd_issued % PAGE_WORDS);
+          if (rd_issued % PAGE_WORDS == PAGE_WORDS - 1 && slot >= rd_job.keep)
+            fft_ret_q.push_back(rd_job.job.pages[slot]);
           rd_issued++;
           rd_gap = read_gap;
         end else begin
@@ -801,11 +842,11 @@ module tb_rxwin;
         pack_bad = 0;
         pack_active = 1'b1;
       end
-      if (pack_active && pack_issued < pack_job.samples) begin
+      if (pack_active && pack_issued < pack_job.bin_count) begin
         pack_rd_en <= 1'b1;
         pack_rd_page <= pack_job.job.pages[pack_issued/PAGE_WORDS];
         pack_rd_addr <= 8'(pack_issued % PAGE_WORDS);
-        if (pack_issued % PAGE_WORDS == PAGE_WORDS - 1) begin
+        if (pack_issued % PAGE_WORDS == PAGE_WORDS - 1 || pack_issued == pack_job.bin_count - 1) begin
           free_t f;
           f.due  = cycle + free_delay;
           f.page = pack_job.job.pages[pack_issued/PAGE_WORDS];
@@ -814,17 +855,17 @@ module tb_rxwin;
         pack_issued++;
       end
       if (pool_rd_valid[RX_POOL_PORT_WIN]) begin
-        if (!pack_active || pack_received >= pack_job.samples) begin
+        if (!pack_active || pack_received >= pack_job.bin_count) begin
           fail("window port read data with no read in flight");
         end else begin
           if (pool_rd_data[RX_POOL_PORT_WIN] !== ~expected_word(pack_job, pack_received)) pack_bad++;
           pack_received++;
         end
       end
-      if (pack_active && pack_received == pack_job.samples) begin
+      if (pack_active && pack_received == pack_job.bin_count) begin
         pack_active = 1'b0;
         if (pack_bad != 0)
-          fail($sformatf("job %06h: %0d of %0d written-back samples wrong", pack_job.key, pack_bad, pack_job.samples));
+          fail($sformatf("job %06h: %0d of %0d written-back samples wrong", pack_job.key, pack_bad, pack_job.bin_count));
       end
 
       // FFT stage: inverted samples written back, then the job goes to the packer
@@ -835,7 +876,7 @@ module tb_rxwin;
         wr_active = 1'b1;
       end
       if (wr_active) begin
-        if (wr_k < wr_job.samples) begin
+        if (wr_k < wr_job.bin_count) begin
           fft_wr_en <= 1'b1;
           fft_wr_page <= wr_job.job.pages[wr_k/PAGE_WORDS];
           fft_wr_addr <= 8'(wr_k % PAGE_WORDS);
@@ -846,6 +887,19 @@ module tb_rxwin;
           done_valid <= 1'b1;
           done_job <= wr_job.job;
           pack_queue.push_back(wr_job);
+        end
+      end
+
+      // FFT returns, held until taken
+      if (fft_ret_valid && fft_ret_ready) begin
+        fft_returns++;
+        model_pages--;
+      end
+      if (!fft_ret_valid || fft_ret_ready) begin
+        fft_ret_valid <= 1'b0;
+        if (fft_ret_q.size() != 0) begin
+          fft_ret_valid <= 1'b1;
+          fft_ret_page <= fft_ret_q.pop_front();
         end
       end
 
@@ -1262,7 +1316,8 @@ module tb_rxwin;
     run_to_sample(lock_n + CP_NORM_FIRST + NFFT + CP_NORM + 3 * PAGE_WORDS - 6);
     flush_start(held);
     if (spares_at_flush < 8) fail($sformatf("only %0d spare pages held at the flush", spares_at_flush));
-    if (!fft_active || model_pages < PAGES_PER_SYM) fail("no job in the FFT during the flush");
+    // the job in the FFT may have returned the pages it does not keep
+    if (!fft_active || model_pages < rd_job.keep) fail("no job in the FFT during the flush");
     $display("flush: PRACH returns offered with a window return in %0d cycles", ret_meets);
     if (ret_meets == 0) fail("no PRACH return met a window return");
     flush_end(held);
@@ -1336,6 +1391,8 @@ module tb_rxwin;
     cap_id = 0;
     cap_returned = 0;
     gate_hits = 0;
+    tail_holds = 0;
+    tail_off = 1'b0;
     ret_meets = 0;
     lost_late = 0;
     pushes_in_flush = 0;
@@ -1372,9 +1429,10 @@ module tb_rxwin;
     endcase
     $display("%0s: %0d cycles, %0d records, %0d good jobs, %0d lost, %0d PRACH jobs, %0d captures returned",
              test_name, cycle, rec_count, jobs_good, jobs_lost, jobs_prach, cap_returned);
-    $display("%0s: fewest free pages %0d of %0d, high-water %0d", test_name, free_min, RX_N_PAGE,
-             RX_N_PAGE - free_min);
+    $display("%0s: fewest free pages %0d of %0d, high-water %0d, %0d pages returned by the FFT", test_name, free_min,
+             RX_N_PAGE, RX_N_PAGE - free_min, fft_returns);
     if (jobs_good == 0) fail("no job checked");
+    if (fft_returns == 0) fail("no page returned by the FFT");
     if (test_name != "exhaust" && !stall_test && jobs_lost != 0)
       fail($sformatf("%0d windows lost with pages to spare", jobs_lost));
     if (!stall_test && refused_records != 0)
@@ -1385,6 +1443,10 @@ module tb_rxwin;
     $display("%0s: %0d free-entry checks of the symbol queue", test_name, room_checks);
     if (room_checks == 0) fail("the symbol queue's free entries were never checked");
     if (prach_on && !cap_ret_sync && jobs_prach == 0) fail("no PRACH job checked");
+    if (prach_on && !cap_ret_sync) begin
+      $display("%0s: %0d cycles with a PRACH job held in a window's tail", test_name, tail_holds);
+      if (tail_holds == 0) fail("no PRACH job was held in a window's tail");
+    end
     if (prach_gate) begin
       $display("%0s: %0d PRACH jobs taken just after a symbol push with another PRACH job waiting", test_name,
                gate_hits);

@@ -72,7 +72,7 @@ Receive block:
   FDD and TDD with one or two UpPTS symbols, normal and extended CP per
   subframe.
 - Half-subcarrier rotation and forward FFT on the downlink FFT, with a pool
-  of 112 pages shared by symbols and PRACH captures.
+  of 113 pages shared by symbols and PRACH captures.
 - Resource blocks compressed (28 bytes) or as 16-bit I and Q (48 bytes),
   chosen per carrier.
 - PRACH formats 0 to 4 with their own NCO, decimation to 1.28 or 7.68 Msps and
@@ -113,7 +113,7 @@ the mutants, and last the coverage report:
 | `make elab` | the synthesis tool's design lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | the model self-tests, then the landing list (the `.tests` file beside each testbench) in the team's simulator and again in Verilator from a random initial state, with coverage counting |
 | `make coverage` | line and branch coverage of the RTL merged over the passing Verilator runs of the landing list, unit and top level, against 90 %, and the test plan's covergroup bins |
-| `make formal` | SymbiYosys proofs of the page allocator, the scheduler's progress and its hand-off to the CP unit |
+| `make formal` | SymbiYosys proofs of the page allocator, the scheduler's progress and its hand-off to the CP unit, and the receive write master's AXI rules, with a bounded check of its slot order |
 | `make mutants` | the 46 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, and the four deliberate test bugs of `dv/mutants/test_bugs.tsv` against their tests |
 
 Tests come in two lists. The landing list, which `make ci` runs, holds
@@ -145,7 +145,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.10 to 70.18 dB per antenna in both simulators (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
 | Per-symbol and per-sample error, CFR bypassed, every top-level accuracy run | every symbol above its floor (error power at most 4.1 LSB^2, worst 1.19), largest sample error 4.2 LSB (at most 9.5 LSB) over the CI runs of both simulators | `make test` (`tb_top:*` with `check_accuracy.py`) |
 | CFR at an 8 dB threshold | PAPR at 1e-4 8.00 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.54 % per carrier (at most 5 %), both simulators | `make test` (`tb_top:cfr_papr`) |
-| Timing over 20 frames at full load, read latency random up to 2 us (release 1.0 RTL) | FDD with all eight streams sending: 98,410,077 cycles from the lock, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1, every sample within its bounds (largest error 2.7 LSB), worst symbol 68.70 dB, all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, all error counters 0 | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
+| Timing over 20 frames at full load, read latency random up to 2 us (RTL of the run list split, before the IFFT's saturation lanes) | FDD with all eight streams sending: 98,410,077 cycles from the lock in both simulators, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1 in the team's simulator (2,603 and 2,621 in Verilator, which draws its own timing), every sample within its bounds (largest error 2.7 LSB), worst symbol 68.70 dB (68.49 dB), all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB (65.75 dB), all error counters 0 | `make regress`, `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
 | Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis of the whole design at the slow corner | 287,206 cells, +45 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized design against RTL (release 1.0 RTL) | proved equal (445 outputs and 8,337 macro pins compared) | `make equiv-synth-tba_top` |
@@ -154,11 +154,11 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
 | Line and branch coverage of the RTL of both blocks (unit and top-level runs merged) | 94.1 % of lines (6,104 of 6,487), 94.9 % of branches (6,615 of 6,974), at least 90 % | `make coverage` |
 | Cover bins of the test plan | 121 of 125 hit in CI, the other 4 listed with their reasons (a late symbol, which the specification rules out at the top level, two relock bins reached by the release runs, and a receive flush during a PRACH capture, run at unit level only) | `make coverage` |
-| Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction | `make formal` |
+| Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules proved by k-induction, and its header order, PROD steps, header error stop and flush drain checked to depth 28 only, where a header error in the cycle after a run rise is found to restart the ring (Receive block verification, Write master proof) | `make formal` |
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
-| Relock to the old pulse train and to one cycle off it (release 1.0 RTL) | both pass the accuracy check after the second lock, worst symbol 69.99 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
+| Relock to the old pulse train and to one cycle off it (RTL of the run list split) | both pass the accuracy check after the second lock, worst symbol 69.99 dB | `make regress`, `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
 | CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), both blocks, landing list of 281 lines (278 runs in the team's simulator, 279 in Verilator) | 24.4 minutes of wall time and 70.8 core-minutes of user and system time, measured while other work shared the machine (at most 30 minutes and 120 core-minutes) | `make ci` |
 | IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
 
@@ -168,15 +168,19 @@ Receive block:
 |---|---|---|
 | Accuracy, uncompressed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types, ADC at about -10 dBFS | worst symbol per stream 69.48 to 72.29 dB (at least 60 dB), every bin within its derived bound, both simulators | `make test` (`tb_rx_top:full_accuracy`) |
 | Compressed RBs | every RB within its bound (largest error 0.91 of the bound), worst symbol per stream 49.3 to 52.1 dB, as the 9-bit mantissas allow | `make test` (`tb_rx_top:comp`) |
-| PRACH, formats 0 to 4 | every repetition at 62.8 dB or more (at least 60 dB), preamble found at its sent delay on every antenna | `make test` (`tb_rx_top:prach0` to `prach4`) |
-| Pool high-water, aligned carriers with write back-pressure | 72 pages in use (bound 76 of the pool notes, 112 pages) | `make test` (`tb_rx_top:pool_high`) |
-| Storage | 1,088,758 bits (budget 1.1 Mbit) | `make synth` |
-| Synthesis at the slow corner | 322,723 cells, +26 ps estimated setup slack at 491.52 MHz | `make synth` |
+| PRACH, formats 0 to 4 | worst repetition per run 64.8 dB (format 0), 64.8 dB (1), 63.8 dB (2), 62.9 dB (3), 65.2 dB (4) (at least 60 dB), preamble found at its sent delay on every antenna | `make test` (`tb_rx_top:prach0` to `prach4`) |
+| PRACH ring full, relock during a capture, skipped occasions | no write for a slot that finds its ring full, counter and interrupt, the next slot written with the next sequence number; no slot of a cut occasion and every page back before the new lock; skip counter and no slot for a skipped occasion, the running one checked against the model | `make test` (`tb_rx_top:prach_ring_full`, `prach_relock`, `prach_relock_mid`, `prach_skip`) |
+| Pool high-water, aligned carriers with write back-pressure | 69 pages in use, exactly the derived figure, 113 pages | `make test` (`tb_rx_top:pool_high`) |
+| Pool at the derived worst case: aligned carriers, format 2 finishing on all eight streams just after the symbol windows, write channel stopped 2 us in each job, FFT_ADV rising by 127 at that frame start | 113 pages in use of 113 (derived need 113, margin 0), 4,386 cycles after the windows end, no window or capture lost, every slot checked against the model | `make test` (`tb_rx_top:pool_worst`) |
+| Saturation status | only the saturating symbol's antenna is marked, in one symbol of one stream, in four symbols of aligned carriers with neighbours of both carriers back to back in the FFT, before PRACH jobs, and from the first FFT stages on | `make test` (`tb_rx_top:sat_one`, `sat_neighbours`, `sat_prach`, `sat_early`) |
+| Storage | 1,097,202 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
+| Synthesis at the slow corner | 324,761 cells, +6 ps estimated setup slack at 491.52 MHz | `make synth` |
 
 Rows marked release 1.0 RTL were measured before the downlink modules
-`tba_dac`, `tba_regs_cnt`, `tba_grid_comp` and `tba_pool` came to share their
-logic with the receive block. Those changes keep the downlink's behaviour, as
-its unit and top-level runs show, but the layout, equivalence, gate-level and
-20-frame runs were not repeated on them.
+`tba_dac`, `tba_regs_cnt`, `tba_grid_comp`, `tba_pool` and `tba_fft` came to
+share their logic with the receive block. Those changes keep the downlink's
+behaviour, as its unit and top-level runs show, and the 20-frame runs passed
+again on the run lists' landing (`make regress`), but the layout,
+equivalence and gate-level runs were not repeated on them.
 
 Open items are listed in `doc/known_issues.rst`.
