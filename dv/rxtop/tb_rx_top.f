@@ -10,6 +10,7 @@ dv/rxtop/tba_rx_env_pkg.sv
 dv/rxtop/tba_rx_pool_sva.sv
 dv/unit/rxdma/tba_rxdma_order_model.sv
 dv/unit/rxdma/tba_rxdma_order_sva.sv
+dv/unit/rxdma/tba_rxdma_binds.sv
 dv/rxtop/tba_rx_binds.sv
 dv/rxtop/tba_rx_pool_watch.sv
 dv/rxtop/tb_rx_top.sv
