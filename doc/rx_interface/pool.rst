@@ -433,9 +433,27 @@ back to back), so the 10 cycles hold whatever the sample values and the
 write channel do. A change of the FFT's intake latency or of the window
 unit's page lead by 10 cycles or more would need a 114th page.
 
-The storage report (``make synth``) puts the receive block at 1,097,194 bits
-with 113 pages, within the budget of 1,100,000 bits. A 114th page (1,105,386
-bits) would not fit.
+The storage report (``make synth``) puts the receive block at 1,097,202 bits
+with 113 pages, within the budget of 1,100,000 bits. A 114th page (1,105,394
+bits) would not fit. The report lists the storage of each unit:
+
+==============  ==========  ==============  ==============================
+Unit            Macro bits  Flip-flop bits  Largest stores
+==============  ==========  ==============  ==============================
+u_pool          925,696     1,176           113 pages of 256 x 32
+u_fft           68,544      11,412          FFT delay lines, 4 RAMs x 72
+u_prach         0           46,890          history, 24 files of 35 x 40
+u_ddc           0           15,606
+u_dma           0           10,564          write buffer, 2 x 32 x 128
+u_pack          0           7,023           write FIFO, 2 x 16 x 129
+u_sched         0           4,493           job queues, 2 x 16 x 101
+u_adc           0           1,821
+u_regs          0           1,772
+u_win           0           1,498
+u_timer         0           532
+u_prach_occ     0           175
+total           994,240     102,962
+==============  ==========  ==============  ==============================
 
 We weighed these measures beside the returns, the list order and the tail
 rule:
@@ -451,14 +469,14 @@ rule:
   page at the peak.
 - Putting PRACH jobs in front of symbol jobs raises every case, because the
   symbol jobs then return their pages later.
-- Storage from other receive units: the flip-flops of the synthesized block
-  are 102,954 bits, of which the PRACH unit holds 46,890 (35,739 in its
-  decimation filter), the down-converter 15,606, the FFT unit 11,412 (9,792
-  in ``tba_fft``), the write master 10,556, the packer 7,023 (4,667 in its
-  write FIFO) and the scheduler 4,493, counted from the flip-flop names of
-  the netlist. The 113th page
-  needs none of it. A margin of one page (114 pages) would need 5,386 bits
-  from these units.
+- Storage from other receive units: the 113th page needs none of it. A
+  margin of one page (114 pages) would need 5,394 bits from the units
+  above. Stores that are larger than they need be without a change of
+  behaviour add up to about 2,600 bits (a PRACH history of 34 words instead
+  of 35, one read register per history bank instead of one per file, and
+  job queue entries that hold only the fields a PRACH job uses), so a
+  114th page would need a change of behaviour elsewhere, such as a shorter
+  write FIFO, and we keep 113.
 
 Top-level test
 ^^^^^^^^^^^^^^
