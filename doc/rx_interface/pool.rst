@@ -475,8 +475,9 @@ rule:
   behaviour add up to about 2,600 bits (a PRACH history of 34 words instead
   of 35, one read register per history bank instead of one per file, and
   job queue entries that hold only the fields a PRACH job uses), so a
-  114th page would need a change of behaviour elsewhere, such as a shorter
-  write FIFO, and we keep 113.
+  114th page would need a larger change, for example a transposed PRACH
+  decimation filter, which would hold about 23,000 bits fewer flip-flops
+  at the cost of two more multipliers. We have not made it and keep 113.
 
 Top-level test
 ^^^^^^^^^^^^^^
