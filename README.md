@@ -152,14 +152,14 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Unit layouts at both corners (release 1.0 RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
 | Routed netlists against RTL (release 1.0 RTL) | all 12 units proved equal | `make equiv` |
 | Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
-| Line and branch coverage of the RTL of both blocks (unit and top-level runs merged) | 94.1 % of lines (6,104 of 6,487), 94.9 % of branches (6,615 of 6,974), at least 90 % | `make coverage` |
-| Cover bins of the test plan | 121 of 125 hit in CI, the other 4 listed with their reasons (a late symbol, which the specification rules out at the top level, two relock bins reached by the release runs, and a receive flush during a PRACH capture, run at unit level only) | `make coverage` |
+| Line and branch coverage of the RTL of both blocks (unit and top-level runs of the landing list merged) | 94.1 % of lines (6,243 of 6,633), 94.9 % of branches (6,720 of 7,078), at least 90 % | `make coverage` |
+| Cover bins of the test plan | 127 of 130 hit in CI, the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
 | Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules proved by k-induction, and its header order, producer index steps, header error stop and flush drain checked to depth 28 only, which found a restart from ERROR on a run rise written just before a header error, since fixed (Receive block verification, Write master proof) | `make formal` |
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
 | Relock to the old pulse train and to one cycle off it (RTL of the run list split) | both pass the accuracy check after the second lock, worst symbol 69.99 dB | `make regress`, `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
-| CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), both blocks, landing list of 281 lines (278 runs in the team's simulator, 279 in Verilator) | 24.4 minutes of wall time and 70.8 core-minutes of user and system time, measured while other work shared the machine (at most 30 minutes and 120 core-minutes) | `make ci` |
+| CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores, otherwise idle), both blocks, landing list of 293 lines (289 runs in the team's simulator, 291 in Verilator); the release list adds 67 lines | 16.3 minutes of wall time and 74.5 core-minutes of user and system time (at most 30 minutes and 120 core-minutes) | `make ci` |
 | IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
 
 Receive block:
