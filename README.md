@@ -179,8 +179,10 @@ Receive block:
 Rows marked release 1.0 RTL were measured before the downlink modules
 `tba_dac`, `tba_regs_cnt`, `tba_grid_comp`, `tba_pool` and `tba_fft` came to
 share their logic with the receive block. Those changes keep the downlink's
-behaviour, as its unit and top-level runs show, and the 20-frame runs passed
-again on the run lists' landing (`make regress`), but the layout,
+behaviour, as its unit and top-level runs show, and the whole release list
+with the 20-frame runs passed in both simulators on the RTL of the run list
+split, before the `tba_fft` change (`make regress`: 346 lines, 692 runs, 38.9
+minutes of wall time and 136.6 core-minutes on 8 cores). The layout,
 equivalence and gate-level runs were not repeated on them.
 
 Open items are listed in `doc/known_issues.rst`.
