@@ -86,7 +86,7 @@ pool_worst           the worst case of the pool size derivation: format 2 on bot
                      ending just after the last windows of a frame, FFT_ADV rising by 127
                      at the next frame start and a 2 us write stop in every job. The run
                      checks each condition on the block's jobs, then the high-water mark
-                     and that nothing is lost (release)
+                     and that nothing is lost
 prach0 to prach4,    every PRACH format on both carriers, bins and detection; format 0
 prach, prach_load    in every subframe with all eight streams receiving every symbol
 prach_x2             formats 1 and 3 in subframe 9 with a commit that changes the PRACH
@@ -109,8 +109,10 @@ prach_skip           formats 2 and 3 with occasions inside the running ones: the
                      counter as each record arrives, only the running occasions' slots
 ===================  ==================================================================
 
-``reconfig_small`` and ``prach_x2`` take a frame or more (5 to 7 million
-cycles), so the landing list runs them in the team's simulator alone. The run
+``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
+to 7 million cycles), so the landing list runs the first two in the team's
+simulator alone and ``pool_worst`` in Verilator alone, where its cover bin
+counts. The run
 marked release, ``reconfig_ok``, stands in ``tb_rx_top.release``, which
 ``make rx-release`` and ``make regress`` run.
 

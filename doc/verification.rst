@@ -521,7 +521,9 @@ Each testbench has a landing list (``.tests``) and may have a release list
   ``frame_changes`` and ``cfr_switch_both``, all in Verilator for their
   coverage. The single-change runs (``reconfig_6_100``, ``win_change``,
   ``delay_change``, ``win_table``, ``win_table_full``, ``cfr_switch`` and
-  ``cfr_switch_s1``) are in the release list. Four of their sub-cases
+  ``cfr_switch_s1``) are in the release list. The receive block's are
+  ``prach_x2`` and ``reconfig_small`` in the team's simulator and
+  ``pool_worst`` in Verilator. Four of the downlink's sub-cases
   cannot share the two gathered runs, because each carrier takes one
   window change per commit and carrier 0 takes the RB change, so they run
   in the release list only: a table change at an unchanged window length
