@@ -44,6 +44,21 @@ reason.
        so only the release runs reach it (``make timing20``).
        ``dv/cover_unmet.txt`` gives the reason for each, and
        ``make coverage`` lists them.
+   * - RTL lines and branches that only the release list reaches
+     - On the RTL of the run list split, 12 line and branch points were hit
+       by the release list's runs in Verilator and by no run of the landing
+       list: the descriptor checks for a bad tag, a late action and the
+       error reason in ``tba_dma_ring`` (lines 263, 266, 272, 444, 481, 512
+       and 519, reached by the other seeds of the DMA unit's random and
+       error runs), the negative saturation value of the IFFT's butterfly
+       and writer (``tba_fft_bf`` 47, ``tba_fft_writer`` 108, other seeds of
+       ``tb_fft:grids``), the default arms of the twiddle and NCO quadrant
+       cases (``tba_fft_twiddle`` 119, ``tba_mix_nco`` 139) and the window
+       length read-back of a carrier in ``tba_regs`` (493, reached by
+       ``delay_change``). Each depends on a random draw of a case that the
+       landing list runs with one seed. The line numbers are those of that
+       RTL, and coverage of the landing list stays at 94.1 % of lines and
+       94.9 % of branches.
    * - Receive pool without margin at its derived worst case
      - The pool notes derive a need of 113 pages at the worst case (aligned
        carriers, PRACH formats 2 or 3 finishing on all eight streams just
