@@ -136,6 +136,6 @@ reason.
        instance) changed so that the receive block can share them. Every
        downlink unit and top-level run of CI passes on them, and the storage
        of the downlink block is unchanged (``make synth``). The release list
-       with its 20-frame runs passed on the RTL before the ``tba_fft``
-       change. ``make pnr``, ``make equiv``, ``make equiv-synth-tba_top`` and
-       the gate-level runs were not run again.
+       with its 20-frame runs passed in both simulators on the current RTL.
+       ``make pnr``, ``make equiv``, ``make equiv-synth-tba_top`` and the
+       gate-level runs were not run again.

@@ -145,7 +145,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.10 to 70.18 dB per antenna in both simulators (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
 | Per-symbol and per-sample error, CFR bypassed, every top-level accuracy run | every symbol above its floor (error power at most 4.1 LSB^2, worst 1.19), largest sample error 4.2 LSB (at most 9.5 LSB) over the CI runs of both simulators | `make test` (`tb_top:*` with `check_accuracy.py`) |
 | CFR at an 8 dB threshold | PAPR at 1e-4 8.00 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.54 % per carrier (at most 5 %), both simulators | `make test` (`tb_top:cfr_papr`) |
-| Timing over 20 frames at full load, read latency random up to 2 us (RTL of the run list split, before the IFFT's saturation lanes) | FDD with all eight streams sending: 98,410,077 cycles from the lock in both simulators, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1 in the team's simulator (2,603 and 2,621 in Verilator, which draws its own timing), every sample within its bounds (largest error 2.7 LSB), worst symbol 68.70 dB (68.49 dB), all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB (65.75 dB), all error counters 0 | `make regress`, `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
+| Timing over 20 frames at full load, read latency random up to 2 us (current RTL) | FDD with all eight streams sending: 98,410,077 cycles from the lock in both simulators, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1 in the team's simulator (2,603 and 2,621 in Verilator, which draws its own timing), every sample within its bounds (largest error 2.7 LSB), worst symbol 68.70 dB (68.49 dB), all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB (65.75 dB), all error counters 0 | `make regress`, `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
 | Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis of the whole design at the slow corner | 287,206 cells, +45 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized design against RTL (release 1.0 RTL) | proved equal (445 outputs and 8,337 macro pins compared) | `make equiv-synth-tba_top` |
@@ -158,7 +158,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
-| Relock to the old pulse train and to one cycle off it (RTL of the run list split) | both pass the accuracy check after the second lock, worst symbol 69.99 dB | `make regress`, `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
+| Relock to the old pulse train and to one cycle off it (current RTL) | both pass the accuracy check after the second lock, worst symbol 69.99 dB | `make regress`, `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
 | CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores, otherwise idle), both blocks, landing list of 293 lines (289 runs in the team's simulator, 291 in Verilator); the release list adds 67 lines | 16.3 minutes of wall time and 74.5 core-minutes of user and system time (at most 30 minutes and 120 core-minutes) | `make ci` |
 | IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
 
@@ -179,10 +179,11 @@ Receive block:
 Rows marked release 1.0 RTL were measured before the downlink modules
 `tba_dac`, `tba_regs_cnt`, `tba_grid_comp`, `tba_pool` and `tba_fft` came to
 share their logic with the receive block. Those changes keep the downlink's
-behaviour, as its unit and top-level runs show, and the whole release list
-with the 20-frame runs passed in both simulators on the RTL of the run list
-split, before the `tba_fft` change (`make regress`: 346 lines, 692 runs, 38.9
-minutes of wall time and 136.6 core-minutes on 8 cores). The layout,
-equivalence and gate-level runs were not repeated on them.
+behaviour, as its unit and top-level runs show. The whole release list with
+the 20-frame runs passed in both simulators, once on the RTL of the run list
+split (`make regress`: 346 lines, 692 runs, 38.9 minutes of wall time and
+136.6 core-minutes on 8 cores) and again on the current RTL (360 lines, 720
+runs, run in two parts, the receive block's testbenches and the downlink's).
+The layout, equivalence and gate-level runs were not repeated on them.
 
 Open items are listed in `doc/known_issues.rst`.
