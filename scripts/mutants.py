@@ -252,7 +252,15 @@ def apply(row, workdir):
 
 
 def prove_equivalent(row, workdir, test):
-    """Equivalence of the module with and without the fault, by eqy."""
+    """Equivalence of the module with and without the fault.
+
+    Yosys's equiv passes try first: they match the two netlists by name and
+    prove each matched signal with a small SAT problem, in seconds and a few
+    hundred MB. What they leave unproven goes to eqy, whose partitions can
+    take minutes and GB on a module with a large register file. A proof that
+    neither finds, or a tool that stops, fails the row with the tool's exit
+    code and the last lines of its log.
+    """
     module = test.split(":", 1)[1]
     # The receive block's modules come with its own file list
     listing = ROOT / "rtl" / "tba.f"
@@ -262,6 +270,47 @@ def prove_equivalent(row, workdir, test):
     files = [line.strip() for line in listing.read_text().splitlines() if line.strip()]
     gold = " ".join(str(ROOT / f) for f in files)
     gate = " ".join(str(workdir / f) for f in files)
+
+    def tail(path):
+        lines = path.read_text(errors="replace").splitlines()
+        return " | ".join(line.strip() for line in lines[-4:])
+
+    script = workdir / "equiv.ys"
+    script.write_text(f"""read_slang {gold} --top {module}
+prep -top {module}
+memory_map
+opt_clean
+rename {module} gold
+design -stash gold
+read_slang {gate} --top {module}
+prep -top {module}
+memory_map
+opt_clean
+rename {module} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+async2sync
+equiv_struct
+equiv_simple -seq 5
+equiv_induct -seq 5
+equiv_status -assert
+""")
+    log = workdir / "equiv_yosys.log"
+    with open(log, "w") as out:
+        try:
+            proc = subprocess.run(["yosys", "-q", "-l", str(log.name) + ".full", str(script.name)],
+                                  cwd=workdir, stdout=out, stderr=subprocess.STDOUT, timeout=1800)
+        except subprocess.TimeoutExpired:
+            return row["id"], "TIMEOUT", "equivalence proof did not finish"
+    full = workdir / (log.name + ".full")
+    text = full.read_text(errors="replace") if full.exists() else ""
+    if proc.returncode == 0 and "Equivalence successfully proven!" in text:
+        return row["id"], "EQUIVALENT", "proved by yosys equiv_simple and equiv_induct"
+    yosys_note = f"yosys exit {proc.returncode}"
+
     config = workdir / "equiv.eqy"
     config.write_text(f"""[gold]
 read_slang {gold} --top {module}
@@ -287,8 +336,9 @@ depth 5
             return row["id"], "TIMEOUT", "equivalence proof did not finish"
     text = log.read_text(errors="replace")
     if proc.returncode == 0 and "Successfully proved designs equivalent" in text:
-        return row["id"], "EQUIVALENT", "proved by eqy"
-    return row["id"], "SURVIVED", "equivalence not proved"
+        return row["id"], "EQUIVALENT", f"proved by eqy ({yosys_note}, not proved there)"
+    return row["id"], "SURVIVED", (f"equivalence not proved: {yosys_note}; eqy exit "
+                                   f"{proc.returncode}: {tail(log)}")
 
 
 def find_run(tests_file, run_name):
@@ -320,7 +370,7 @@ def run_one(row, sim_cmd, outdir, timeout, test=None):
     if not apply(row, workdir):
         return row["id"], "GONE", "line no longer holds the text"
     test = test or row["test"]
-    if test.startswith("eqy:"):
+    if test.startswith("equiv:"):
         return prove_equivalent(row, workdir, test)
     flist_name, _, run_name = test.partition(":")
     flist = pathlib.Path(flist_name)
