@@ -38,6 +38,12 @@ SYN_SUMMARY = grep -E "FLOW-040|FLOW-041|FLOW-042|FLOW-046|Error" $(SYN_OUT)/syn
 FLOW_DIR       = $(BUILD)/flow
 FLOW_UNITS    ?= tba_fft tba_grid tba_cfr tba_cpw tba_mix tba_pool tba_sched tba_dma \
                  tba_regs tba_timer tba_duc tba_dac
+# The receive block's units, read from the receive block's file list
+FLOW_RX_UNITS ?= tba_rx_regs tba_rx_timer tba_adc tba_ddc tba_rxwin tba_prach_occ tba_prach \
+                 tba_rxsched tba_rxfft tba_rxpack tba_rxdma
+FLOW_ALL_UNITS = $(FLOW_UNITS) $(FLOW_RX_UNITS)
+FLOW_TOPS      = tba_top tba_rx_top
+flow_list      = $(if $(filter $(FLOW_RX_UNITS) tba_rx_top,$(1)),$(RX_RTL_LIST),$(RTL_LIST))
 FLOW_LIB_DIR   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 FLOW_CELL_LIBS = $(addprefix $(FLOW_LIB_DIR)/,asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -64,21 +70,22 @@ FLOW_CELL_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 define FLOW_RULES
 .PHONY: flow-check-home pnr equiv equiv-synth gatesim gatesim-top \
-        $(addprefix synth-,$(FLOW_UNITS) tba_top) $(addprefix pnr-,$(FLOW_UNITS)) \
-        $(addprefix equiv-,$(FLOW_UNITS)) $(addprefix equiv-synth-,$(FLOW_UNITS) tba_top)
+        pnr-rx equiv-rx \
+        $(addprefix synth-,$(FLOW_ALL_UNITS) $(FLOW_TOPS)) $(addprefix pnr-,$(FLOW_ALL_UNITS)) \
+        $(addprefix equiv-,$(FLOW_ALL_UNITS)) $(addprefix equiv-synth-,$(FLOW_ALL_UNITS) $(FLOW_TOPS))
 
 flow-check-home:
 	@test -n "$$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 
 # One unit at the slow corner: netlist, cells, estimate, stages and reference
-$(addprefix synth-,$(FLOW_UNITS) tba_top): synth-%: flow-check-home
+$(addprefix synth-,$(FLOW_ALL_UNITS) $(FLOW_TOPS)): synth-%: flow-check-home
 	@mkdir -p $$(FLOW_DIR)/unit/$$*
-	$$(SYN) tools/synth.tcl $$* $$(RTL_LIST) $$(FLOW_SDC) $$(FLOW_DIR)/unit/$$* $$(NPROC) $$(FLOW_LIBS) \
+	$$(SYN) tools/synth.tcl $$* $$(call flow_list,$$*) $$(FLOW_SDC) $$(FLOW_DIR)/unit/$$* $$(NPROC) $$(FLOW_LIBS) \
 	    > $$(FLOW_DIR)/unit/$$*/synth.log 2>&1 || { tail -n 20 $$(FLOW_DIR)/unit/$$*/synth.log; exit 1; }
 	@grep -E "FLOW-040|FLOW-042" $$(FLOW_DIR)/unit/$$*/synth.log | sed 's/^/$$*: /'; true
 
 # Place and route from the unit's netlist, then its sign-off figures
-$(addprefix pnr-,$(FLOW_UNITS)): pnr-%: synth-%
+$(addprefix pnr-,$(FLOW_ALL_UNITS)): pnr-%: synth-%
 	rm -rf $$(FLOW_DIR)/pnr/$$*
 	@mkdir -p $$(FLOW_DIR)/pnr/$$*
 	cd $$(FLOW_DIR)/pnr/$$* && $$(FLOW_ORFS) TBA_UNIT=$$* \
@@ -90,23 +97,25 @@ $(addprefix pnr-,$(FLOW_UNITS)): pnr-%: synth-%
 	    || { tail -n 30 report.log; exit 1; }
 	sh tools/pnr_check.sh $$* $$(FLOW_DIR)/pnr/$$*
 
-pnr: $$(addprefix pnr-,$$(FLOW_UNITS))
+pnr: $$(addprefix pnr-,$$(FLOW_ALL_UNITS))
+pnr-rx: $$(addprefix pnr-,$$(FLOW_RX_UNITS))
 
 # Routed netlist against the RTL (run after pnr-UNIT)
-$(addprefix equiv-,$(FLOW_UNITS)): equiv-%:
+$(addprefix equiv-,$(FLOW_ALL_UNITS)): equiv-%:
 	@test -f $$(FLOW_DIR)/pnr/$$*/results/asap7/$$*/base/6_final.v || { echo "no routed netlist of $$*"; exit 1; }
 	EQ_THREADS=$$(NPROC) sh tools/eqcheck_run.sh $$* $$(FLOW_DIR)/unit/$$* \
 	    $$(abspath $$(FLOW_DIR)/pnr/$$*/results/asap7/$$*/base/6_final.v) \
 	    $$(abspath $$(FLOW_DIR)/eq/routed_$$*) $$(FLOW_LIBS)
 
-equiv: $$(addprefix equiv-,$$(FLOW_UNITS))
+equiv: $$(addprefix equiv-,$$(FLOW_ALL_UNITS))
+equiv-rx: $$(addprefix equiv-,$$(FLOW_RX_UNITS))
 
 # Synthesized netlist against the RTL
-$(addprefix equiv-synth-,$(FLOW_UNITS) tba_top): equiv-synth-%: synth-%
+$(addprefix equiv-synth-,$(FLOW_ALL_UNITS) $(FLOW_TOPS)): equiv-synth-%: synth-%
 	EQ_THREADS=$$(NPROC) sh tools/eqcheck_run.sh $$* $$(FLOW_DIR)/unit/$$* $$(FLOW_DIR)/unit/$$*/$$*.v \
 	    $$(abspath $$(FLOW_DIR)/eq/synth_$$*) $$(FLOW_LIBS)
 
-equiv-synth: $$(addprefix equiv-synth-,$$(FLOW_UNITS))
+equiv-synth: $$(addprefix equiv-synth-,$$(FLOW_ALL_UNITS))
 
 # Synthesized top from unknown state through reset
 gatesim: synth-tba_top
