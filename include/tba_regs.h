@@ -5,7 +5,7 @@
  * and field positions. Every register is 32 bits wide. */
 
 #define TBA_BLOCK_ID                  0x54424131u
-#define TBA_BLOCK_VERSION             0x00010000u
+#define TBA_BLOCK_VERSION             0x00010001u
 
 /* GLOBAL REGISTERS */
 #define TBA_REG_ID                    0x000u

@@ -5,7 +5,7 @@
  * port and field positions. Every register is 32 bits wide. */
 
 #define TBA_RX_BLOCK_ID                   0x54425258u
-#define TBA_RX_BLOCK_VERSION              0x00010000u
+#define TBA_RX_BLOCK_VERSION              0x00010001u
 
 /* GLOBAL REGISTERS */
 #define TBA_RX_REG_ID                     0x000u

@@ -361,7 +361,7 @@ package tba_pkg;
   localparam logic [AXIL_ADDR_W-1:0] REG_PULSE_BASE   = 12'h600;
 
   localparam logic [31:0] BLOCK_ID = 32'h5442_4131;
-  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [31:0] BLOCK_VERSION = 32'h0001_0001;
 
   // Interrupt status bits above the event bits
   localparam int unsigned IRQ_COMMIT = N_EVT;

@@ -256,7 +256,7 @@ package tba_rx_pkg;
   localparam logic [AXIL_ADDR_W-1:0] RX_REG_METER_BASE   = 12'h280;  // + 0x10 per antenna, as the DAC meters
 
   localparam logic [31:0] RX_BLOCK_ID = 32'h5442_5258;
-  localparam logic [31:0] RX_BLOCK_VERSION = 32'h0001_0000;
+  localparam logic [31:0] RX_BLOCK_VERSION = 32'h0001_0001;
 
   // HELPERS
   // A rounded value of up to SAT_IN_W bits, sign-extended by the caller, out

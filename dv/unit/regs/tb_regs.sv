@@ -237,7 +237,7 @@ module tb_regs;
   // The map as the register specification lists it
   function automatic void build_map();
     add(12'h000, K_ID, '1, 32'h5442_4131, 0, "ID");
-    add(12'h004, K_ID, '1, 32'h0001_0000, 0, "VERSION");
+    add(12'h004, K_ID, '1, 32'h0001_0001, 0, "VERSION");
     add(12'h008, K_CTRL, 32'h1, 0, 0, "CTRL");
     add(12'h00C, K_IN, 32'h7, 0, 0, "STATUS");
     add(12'h010, K_IRQ, 32'h1FFFF, 0, 0, "IRQ_STATUS");

@@ -216,7 +216,7 @@ module tb_rx_regs;
 
   function automatic void build_map();
     add(12'h000, K_ID, '1, 32'h5442_5258, -1, "ID");
-    add(12'h004, K_ID, '1, 32'h0001_0000, -1, "VERSION");
+    add(12'h004, K_ID, '1, 32'h0001_0001, -1, "VERSION");
     add(12'h008, K_CTRL, 32'h1, 0, -1, "CTRL");
     add(12'h00C, K_IN, 32'h7, 0, -1, "STATUS");
     add(12'h010, K_IRQ_STATUS, 32'hFFFF, 0, -1, "IRQ_STATUS");
@@ -1003,7 +1003,7 @@ module tb_rx_regs;
 
     // reset values named by the specification
     rd_expect(12'h000, 32'h5442_5258, "ID");
-    rd_expect(12'h004, 32'h0001_0000, "VERSION");
+    rd_expect(12'h004, 32'h0001_0001, "VERSION");
     rd_expect(12'h040, 32'h000A_AAAA, "TDD_PATTERN reset, FDD");
     rd_expect(12'h048, 32'd10, "METER_CTRL reset");
     rd_expect(12'h04C, 32'h7FFF, "CLIP_LEVEL reset");
