@@ -106,7 +106,7 @@ registers at ``0x200 + 0x10 a``.
 Offset                Name                 Access  Reset         Fields
 ====================  ===================  ======  ============  ==============================================
 0x000                 ID                   RO      0x54424131    block identifier
-0x004                 VERSION              RO      0x00010000    block version
+0x004                 VERSION              RO      0x00010001    [31:16] major, [15:0] minor (release 1.1)
 0x008                 CTRL                 RW      0             [0] COMMIT_REQ, [1] RELOCK
 0x00C                 STATUS               RO      0             [0] locked, [1] commit pending, [2] flush busy
 0x010                 IRQ_STATUS           W1C     0             [12:0] events, [13] COMMIT, [14] LOCKED,

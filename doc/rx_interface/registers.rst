@@ -46,7 +46,7 @@ sit at ``0x080 + 0x40 c``, ring registers at ``0x100 + 0x40 r``, counters at
 Offset                Name                Access  Reset         Fields
 ====================  ==================  ======  ============  ==================================================
 0x000                 ID                  RO      0x54425258    block identifier
-0x004                 VERSION             RO      0x00010000    block version
+0x004                 VERSION             RO      0x00010001    [31:16] major, [15:0] minor (release 1.1)
 0x008                 CTRL                RW      0             [0] COMMIT_REQ, [1] RELOCK (reads 0)
 0x00C                 STATUS              RO      0             [0] locked, [1] commit pending, [2] flush busy
 0x010                 IRQ_STATUS          W1C     0             [10:0] events, [11] SF_DONE0, [12] SF_DONE1,
