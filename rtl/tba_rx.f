@@ -8,6 +8,7 @@ rtl/tba_ram_sp.sv
 rtl/tba_ram_2p.sv
 rtl/tba_delay_line.sv
 rtl/tba_pool.sv
+rtl/tba_rx_pool.sv
 rtl/tba_regs_axil.sv
 rtl/tba_cnt_bank.sv
 rtl/tba_meter.sv

@@ -379,10 +379,7 @@ module tba_rx_top
   assign pool_wr_data[RX_POOL_PORT_WIN] = win_we ? win_wr_data : prach_wr_data;
 
   // RECEIVE POOL
-  tba_pool #(
-      .N_PAGES (RX_N_PAGE),
-      .N_PORTS (RX_POOL_PORTS)
-  ) u_pool (
+  tba_rx_pool u_pool (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_wr_en    (pool_we),
