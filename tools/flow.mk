@@ -40,7 +40,7 @@ FLOW_UNITS    ?= tba_fft tba_grid tba_cfr tba_cpw tba_mix tba_pool tba_sched tba
                  tba_regs tba_timer tba_duc tba_dac
 # The receive block's units, read from the receive block's file list
 FLOW_RX_UNITS ?= tba_rx_regs tba_rx_timer tba_adc tba_ddc tba_rxwin tba_prach_occ tba_prach \
-                 tba_rxsched tba_rxfft tba_rxpack tba_rxdma
+                 tba_rxsched tba_rxfft tba_rxpack tba_rxdma tba_rx_pool
 FLOW_ALL_UNITS = $(FLOW_UNITS) $(FLOW_RX_UNITS)
 FLOW_TOPS      = tba_top tba_rx_top
 flow_list      = $(if $(filter $(FLOW_RX_UNITS) tba_rx_top,$(1)),$(RX_RTL_LIST),$(RTL_LIST))
