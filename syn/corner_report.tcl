@@ -28,4 +28,35 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "signal_nets $signal_nets unrouted $unrouted"
+
+# PORT DELAYS
+# Every data port must carry both a minimum and a maximum delay in the
+# constraints the final timing was run on.
+set limits [dict create]
+set handle [open $::env(RESULTS_DIR)/6_final.sdc]
+foreach line [split [read $handle] "\n"] {
+  if {![regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports (.+)\]$} $line -> kind limit port]} {
+    continue
+  }
+  set port [string trim $port "{}"]
+  dict set limits $port $limit 1
+}
+close $handle
+set ports 0
+set without_min 0
+set without_max 0
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set name [$bterm getName]
+  if {$name eq "i_clk" || [$bterm getSigType] in {POWER GROUND}} {
+    continue
+  }
+  incr ports
+  if {![dict exists $limits $name min]} {
+    incr without_min
+  }
+  if {![dict exists $limits $name max]} {
+    incr without_max
+  }
+}
+puts $report "ports $ports without_min $without_min without_max $without_max"
 close $report
