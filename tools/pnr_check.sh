@@ -42,5 +42,17 @@ if [ "$unrouted" != "0" ]; then
   status=1
 fi
 
+port_line=$(grep '^ports ' "$corner_report")
+if [ -z "$port_line" ]; then
+  echo "$unit: no port delay figures"
+  status=1
+else
+  set -- $port_line
+  echo "$unit: $2 ports, $4 without a minimum delay, $6 without a maximum delay"
+  if [ "$4" != "0" ] || [ "$6" != "0" ]; then
+    status=1
+  fi
+fi
+
 echo "$unit: router violations $violations, unrouted nets $unrouted, $( [ $status -eq 0 ] && echo PASS || echo FAIL)"
 exit $status
