@@ -229,10 +229,107 @@ Target                Result  Figures                                    Run tim
 Both were run with ``NPROC=2`` on the netlist of ``synth-tba_top``, which
 ``make equiv-synth-tba_top`` had just written.
 
+Receive block layout (``make pnr-rx``, ``make equiv-rx``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receive block ``tba_rx_top`` is laid out unit by unit in the same way as
+the downlink block, from the same flow settings and the same constraints:
+the clock, uncertainties and port delays of the table above, the same
+utilization rule and no exceptions. Synthesis of each unit reads the receive
+file list.
+
+The block splits into its eleven unit instances and the page pool. The pool
+is built through ``tba_rx_pool``, a wrapper that fixes ``tba_pool`` at the
+receive block's 113 pages and two ports, so the pool is synthesized and laid
+out at the size ``tba_rx_top`` instantiates. Only the top level's own glue
+is left outside every unit: the OR of the busy flags and the multiplexer
+that shares the pool's window write port between the window unit and the
+PRACH capture.
+
+Every unit was laid out on the current RTL with
+``make pnr-UNIT equiv-UNIT NPROC=2 FLOW_CORES=2``, at most two units at a
+time. The figures come from ``tools/flow_summary.py``, with slack in ps on
+the extracted parasitics of the routed unit and cells from the unit's
+synthesis.
+
+=============  =======  ======  ==========  ========  =======  ========  =======  ===========
+Unit           Cells    Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Equivalence
+=============  =======  ======  ==========  ========  =======  ========  =======  ===========
+tba_prach      130,282  0       53,105      +126.35   +37.41   +517.95   +11.78   equal
+tba_ddc        46,261   0       18,628      +90.41    +43.39   +780.12   +11.62   equal
+tba_rxfft      46,156   12      29,963      +116.12   +43.61   +486.34   +10.17   equal
+tba_rxdma      31,343   0       12,207      +226.24   +44.53   +592.41   +13.71   equal
+tba_rxpack     20,547   0       8,098       +514.82   +49.44   +648.95   +13.56   equal
+tba_rxsched    13,327   0       5,139       +546.71   +43.45   +690.20   +16.83   equal
+tba_rx_pool    13,184   113     102,558     +893.62   +56.66   +1112.68  +12.82   equal
+tba_adc        8,365    0       2,718       +208.17   +46.19   +952.97   +13.33   equal
+tba_rx_regs    8,023    0       2,476       +582.68   +40.87   +687.92   +17.72   equal
+tba_rxwin      5,764    0       1,944       +572.58   +42.55   +680.84   +17.21   equal
+tba_rx_timer   2,014    0       675         +578.35   +23.82   +683.77   +19.40   equal
+tba_prach_occ  806      0       241         +686.90   +21.76   +737.81   +20.00   equal
+=============  =======  ======  ==========  ========  =======  ========  =======  ===========
+
+All twelve pass. Every unit finished with no router violation and with wires
+on every signal net, and no slack is negative at either corner. The units
+hold 326,072 cells and 125 macros in 237,752 um2 of core.
+
+The corner report now also counts the data ports that lack a minimum or a
+maximum delay in the constraints of the final timing, and the layout check
+fails a unit that has one. Every port of the twelve units has both.
+
+No receive unit needed the fixed die. ``tba_rx_regs`` (1,786 ports) and
+``tba_adc`` (1,198 ports) are the widest, and their pins found tracks on the
+edge of a core sized at 40% utilization. No unit needed an RTL change for
+timing either. The synthesis estimate of ``tba_rxfft`` missed the clock by
+15 ps on the twiddle product of the last FFT stage, and timing repair in
+layout closed that path, leaving +116.12 ps at WC.
+
+The routed netlists of all twelve units were proved equal to their RTL, each
+with exit 0, and with the macros compared at their pins (12 in
+``tba_rxfft``, 113 in ``tba_rx_pool``). For ``tba_prach``, ``tba_rxsched``,
+``tba_rxdma`` and ``tba_rxwin`` the reference names an x, and the check lets
+it take any value in the netlist. A probe that swapped one NAND2 cell for a
+NOR2 in the routed ``tba_prach_occ`` was found not equal.
+
+The wrapper passed the Verilator, slang and design lint of ``tba_rx_top``,
+and the ``tb_rx_top`` runs ``smoke``, ``prach0`` and ``pool_high`` passed in
+both simulators on it.
+
+Wall times, on a shared and loaded machine with two threads per job:
+
+=============  ===============  =================
+Unit           Layout (s)       Equivalence (s)
+=============  ===============  =================
+tba_prach      261              260
+tba_ddc        123              105
+tba_rxfft      133              72
+tba_rxdma      127              29
+tba_rxpack     119              19
+tba_rxsched    87               16
+tba_rx_pool    216              10
+tba_adc        101              6
+tba_rx_regs    35               6
+tba_rxwin      78               6
+tba_rx_timer   59               3
+tba_prach_occ  44               3
+=============  ===============  =================
+
+The layout times include the unit's synthesis.
+
+Five units have paths from an input port straight to an output port:
+``tba_rx_timer`` from ``i_relock`` to ``o_locked``, ``tba_rxsched`` from
+``i_free_valid`` to ``o_win_ret_ready``, and ``tba_rx_regs``, ``tba_rxwin``
+and ``tba_prach_occ`` from ``i_rst_n``. Each is timed against both port
+delays in its own unit and meets WC with at least 572 ps to spare. A path
+that runs through two units of ``tba_rx_top`` is not timed as a whole,
+because the block is never laid out at once.
+
 Not run
 ~~~~~~~
 
 - A layout of the whole design at once. Units only, as above.
+- A layout of ``tba_rx_top`` at once, and timing of its glue between units.
+- Any gate-level test of the receive block.
 - Any other top-level test on the synthesized netlist.
 - The gate-level test on routed netlists.
 - A DRC or LVS of the GDS beyond the router's own checks.

@@ -175,6 +175,8 @@ Receive block:
 | Saturation status | only the saturating symbol's antenna is marked, in one symbol of one stream, in four symbols of aligned carriers with neighbours of both carriers back to back in the FFT, before PRACH jobs, and from the first FFT stages on | `make test` (`tb_rx_top:sat_one`, `sat_neighbours`, `sat_prach`, `sat_early`) |
 | Storage | 1,097,202 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
 | Synthesis at the slow corner | 324,761 cells, +6 ps estimated setup slack at 491.52 MHz | `make synth` |
+| Unit layouts at both corners (current RTL) | all 12 units (the eleven units and the 113-page pool) routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; no fixed die and no RTL change needed | `make pnr-rx` |
+| Routed netlists against RTL (current RTL) | all 12 units proved equal | `make equiv-rx` |
 
 Rows marked release 1.0 RTL were measured before the downlink modules
 `tba_dac`, `tba_regs_cnt`, `tba_grid_comp`, `tba_pool` and `tba_fft` came to
