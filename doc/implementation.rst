@@ -89,54 +89,66 @@ budget, and the margin left is small.
 Units (``make synth-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each unit synthesized alone at WC. The slack is the synthesis estimate of
-the latest path, which layout then repairs.
+Each unit synthesized alone at WC, on the RTL of commit 928d228 ("Flow
+rules: the receive block's units and top, each synthesized from the receive
+file list"). The slack is the synthesis estimate of the latest path, which
+layout then repairs.
 
 =========  ======  ==========  ===========  ==========  ===========================================================
 Unit       Cells   Flip-flops  Area (um2)   Slack (ps)  Latest path
 =========  ======  ==========  ===========  ==========  ===========================================================
-tba_fft    38,176  9,978       10,847       +12         ``g_stage[1].g_twiddle.u_twiddle.tw_re_r`` to ``part_ii_r``
-tba_grid   9,030   2,368       20,976       +34         ``u_comp.in_valid_r`` to ``u_rd.lower_r``
+tba_fft    38,200  9,978       10,848       +12         ``g_stage[1].g_twiddle.u_twiddle.tw_re_r`` to ``part_ii_r``
+tba_grid   9,025   2,368       20,975       +15         ``u_comp.lane_busy_r`` to ``u_rd.lower_r``
 tba_cfr    89,964  18,927      12,938       -19         ``g_stage[1].u_stage.p_ii4_r`` to ``term_i5_r``
 tba_cpw    32,372  9,365       5,394        +3          ``suffix_r`` to ``u_window.u_sfx_q.lo_r``
 tba_mix    22,871  4,436       3,394        +11         ``i_cfg`` to ``gprod_q_r``
-tba_pool   3,673   462         30,668       +882        ``rd_en_r`` to the macros' ``ce_in``
+tba_pool   6,556   462         30,835       +772        ``wr_page_r`` to the macros' ``wd_in``
 tba_sched  17,195  4,808       2,414        +15         ``i_page_free`` to ``u_pages.list_cnt_r``
 tba_dma    12,870  3,566       1,803        0           ``i_ring_cfg`` to ``g_ring[0].u_ring.e_daddr_r``
-tba_regs   22,388  5,776       3,039        +1          ``u_cnt.inc_r`` to ``u_cnt.count_r``
+tba_regs   22,388  5,776       3,039        +1          ``u_cnt.u_bank.inc_r`` to ``u_cnt.u_bank.count_r``
 tba_timer  2,892   805         403          +11         ``a_r[127]`` to ``b_r[149]``
 tba_duc    22,560  9,098       3,897        +4          ``u_hb2.g_pair[0].u_mul_i.lo_r`` to ``prod_r``
-tba_dac    5,258   1,389       703          +2          ``tag4_r`` to ``acc_r`` (now in ``u_meter``)
+tba_dac    5,144   1,389       695          +2          ``u_meter.tag4_r`` to ``u_meter.acc_r``
 =========  ======  ==========  ===========  ==========  ===========================================================
 
 Layout (``make pnr-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every unit was laid out on the RTL of this release with
-``make pnr-UNIT equiv-UNIT FLOW_CORES=2`` (``FLOW_CORES=3`` for ``tba_cfr``). The figures come from
-``tools/flow_summary.py`` on the results. Slack is the worst in ps on the
-extracted parasitics of the routed unit, and cells are those of the unit's
-synthesis.
+Every unit was laid out again on the RTL of commit 928d228, after
+``tba_fft``, ``tba_grid``, ``tba_pool``, ``tba_regs`` and ``tba_dac`` had
+changed since release 1.0. Each ran as
+``make pnr-UNIT equiv-UNIT FLOW_CORES=2 NPROC=2`` (``FLOW_CORES=3`` for
+``tba_cfr``), one unit at a time, with the settings and constraints of the
+release unchanged. The figures come from ``tools/flow_summary.py`` on the
+results. Slack is the worst in ps on the extracted parasitics of the routed
+unit, and cells are those of the unit's synthesis. The time covers the
+unit's synthesis, layout and corner report.
 
-=========  ======  ======  ==========  ========  =======  ========  =======  ===========
-Unit       Cells   Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Equivalence
-=========  ======  ======  ==========  ========  =======  ========  =======  ===========
-tba_fft    38,176  12      27,420      +159.42   +45.04   +1061.53  +12.52   equal
-tba_cfr    89,964  2       34,537      +178.07   +41.42   +853.88   +12.47   equal
-tba_cpw    32,372  2       24,287      +199.45   +45.05   +509.26   +12.10   equal
-tba_regs   22,388  0       24,287      +487.67   +56.06   +638.93   +20.15   equal
-tba_duc    22,560  0       9,723       +122.65   +40.44   +794.89   +10.24   equal
-tba_grid   9,030   13      53,604      +402.25   +51.74   +605.27   +16.36   equal
-tba_mix    22,871  1       24,287      +127.45   +42.23   +799.08   +13.60   equal
-tba_pool   3,673   88      78,153      +581.55   +77.91   +998.98   +20.55   equal
-tba_sched  17,195  0       6,017       +692.98   +49.31   +1095.85  +15.65   equal
-tba_dma    12,870  0       4,491       +118.04   +47.37   +587.72   +20.65   equal
-tba_timer  2,892   0       24,287      +456.75   +23.81   +639.14   +14.54   equal
-tba_dac    5,258   0       24,287      +431.52   +44.26   +1023.01  +15.89   equal
-=========  ======  ======  ==========  ========  =======  ========  =======  ===========
+=========  ======  ======  ==========  ========  =======  ========  =======  ===========  ========
+Unit       Cells   Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Equivalence  Time (s)
+=========  ======  ======  ==========  ========  =======  ========  =======  ===========  ========
+tba_fft    38,200  12      27,420      +171.07   +40.51   +972.05   +13.46   equal        111
+tba_cfr    89,964  2       34,537      +178.07   +41.42   +853.88   +12.47   equal        185
+tba_cpw    32,372  2       24,287      +199.45   +45.05   +509.26   +12.10   equal        140
+tba_regs   22,388  0       24,287      +502.22   +52.29   +652.29   +15.60   equal        162
+tba_duc    22,560  0       9,723       +122.65   +40.44   +794.89   +10.24   equal        63
+tba_grid   9,025   13      53,604      +488.46   +36.96   +636.95   +17.78   equal        169
+tba_mix    22,871  1       24,287      +127.45   +42.23   +799.08   +13.60   equal        96
+tba_pool   6,556   88      78,591      +948.20   +62.15   +1162.75  +16.65   equal        158
+tba_sched  17,195  0       6,017       +692.98   +49.31   +1095.85  +15.65   equal        74
+tba_dma    12,870  0       4,491       +118.04   +47.37   +587.72   +20.65   equal        68
+tba_timer  2,892   0       24,287      +456.75   +23.81   +639.14   +14.54   equal        39
+tba_dac    5,144   0       24,287      +227.82   +47.53   +959.24   +14.22   equal        112
+=========  ======  ======  ==========  ========  =======  ========  =======  ===========  ========
 
 All twelve pass. Every unit finished with no router violation and with wires
-on every signal net, and no slack is negative at either corner.
+on every signal net, and no slack is negative at either corner. The seven
+units whose RTL did not change gave the same figures as in release 1.0. Of
+the changed ones, ``tba_pool`` grew from 3,673 to 6,556 cells and
+``tba_dac`` lost about 200 ps of WC setup margin (+431.52 ps before), its
+latest path now running inside ``u_meter`` from ``square_q3_r`` to
+``mag4_r``. The five changed units were laid out while two long simulations
+shared the machine, which can lengthen their times.
 
 Units with several thousand port bits (``tba_timer``, ``tba_dac``,
 ``tba_cpw``, ``tba_mix``, ``tba_regs`` and ``tba_cfr``) get a fixed square die
@@ -161,11 +173,34 @@ keep 10 ps there.
 Equivalence (``make equiv-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The routed netlists of all twelve units were proved equal to the RTL of
-their unit, with the macros compared at their pins. For ``tba_grid``,
-``tba_sched``, ``tba_dma`` and ``tba_dac`` the RTL has reads that can pass
-the end of an array or constants with unknown bits, and the check lets such
-an x take any value in the netlist.
+The routed netlists of all twelve units, laid out on commit 928d228 as
+above, were proved equal to the RTL of their unit with ``make equiv-UNIT
+NPROC=2``, with the macros compared at their pins. Every check ended with
+exit 0 and a checked certificate. Where the RTL has reads that can pass the
+end of an array, constants with unknown bits or outputs left unknown, the
+check lets such an x take any value in the netlist.
+
+=========  ===========  ===============  ==========================================  ========
+Unit       Verdict      Macros compared  x of the RTL                                Time (s)
+=========  ===========  ===============  ==========================================  ========
+tba_fft    equal        12               none                                        32
+tba_cfr    equal        2                constants with unknown bits                 108
+tba_cpw    equal        2                an index, ``u_queue.o_head_sym`` and        26
+                                         ``u_queue.o_head_playable``
+tba_regs   equal        0                none                                        23
+tba_duc    equal        0                none                                        19
+tba_grid   equal        13               constants with unknown bits                 10
+tba_mix    equal        1                none                                        35
+tba_pool   equal        88               none                                        5
+tba_sched  equal        0                constants and an index                      10
+tba_dma    equal        0                constants with unknown bits                 12
+tba_timer  equal        0                none                                        3
+tba_dac    equal        0                constants with unknown bits                 14
+=========  ===========  ===============  ==========================================  ========
+
+The notes of release 1.0 named the x rule for ``tba_grid``, ``tba_sched``,
+``tba_dma`` and ``tba_dac`` only. On this RTL the synthesis references of
+``tba_cfr`` and ``tba_cpw`` name x as well, so the rule applies to six units.
 
 The synthesized netlist of the whole design was proved equal to the release
 RTL with ``make equiv-synth-tba_top NPROC=2``.
