@@ -128,7 +128,7 @@ reason.
        sharing them would have meant reworking the released downlink timer.
        The duplicates tool pairs no logic between the two beyond a few
        lines of the same shape.
-   * - Downlink sign-off runs not repeated after the shared modules
+   * - Downlink top-level sign-off runs not repeated after the shared modules
      - ``tba_dac`` (meters in ``tba_meter``), ``tba_regs_cnt`` (counters in
        ``tba_cnt_bank``), ``tba_grid_comp`` (compression rule in
        ``tba_grid_pkg``), ``tba_pool`` (page count and port parameters) and
@@ -137,5 +137,7 @@ reason.
        downlink unit and top-level run of CI passes on them, and the storage
        of the downlink block is unchanged (``make synth``). The release list
        with its 20-frame runs passed in both simulators on the current RTL.
-       ``make pnr``, ``make equiv``, ``make equiv-synth-tba_top`` and the
+       All twelve units were laid out again and their routed netlists proved
+       equal to the RTL (Implementation, Layout and Equivalence), with no
+       negative slack at either corner. ``make equiv-synth-tba_top`` and the
        gate-level runs were not run again.

@@ -149,8 +149,8 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis of the whole design at the slow corner | 287,206 cells, +45 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized design against RTL (release 1.0 RTL) | proved equal (445 outputs and 8,337 macro pins compared) | `make equiv-synth-tba_top` |
-| Unit layouts at both corners (release 1.0 RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
-| Routed netlists against RTL (release 1.0 RTL) | all 12 units proved equal | `make equiv` |
+| Unit layouts at both corners (current RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
+| Routed netlists against RTL (current RTL) | all 12 units proved equal | `make equiv` |
 | Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
 | Line and branch coverage of the RTL of both blocks (unit and top-level runs of the landing list merged) | 94.1 % of lines (6,243 of 6,633), 94.9 % of branches (6,720 of 7,078), at least 90 % | `make coverage` |
 | Cover bins of the test plan | 127 of 130 hit in CI, the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
