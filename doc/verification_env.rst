@@ -586,10 +586,12 @@ The two relock runs of the release list lock again to the old pulse train
 run is about 5.3 million cycles, and the second lock is checked by the
 accuracy check.
 
-The release runs gave these figures. Symbols are counted per stream, that
-is per carrier on each of the four antennas, and the SNR is that of the
+The release runs gave these figures in the team's simulator on the RTL of
+commit 928d228 (``make timing20 NPROC=2``). Symbols are counted per stream,
+that is per carrier on each of the four antennas, and the SNR is that of the
 worst symbol over all four antennas. Every error counter ended at zero in
-both 20-frame runs, and every descriptor status word read done.
+all four runs, and every descriptor status word matched the code it was
+expected to hold.
 
 =====================  ===========  ====================  ================
 Run                    Cycles       Symbols per stream    Worst symbol
@@ -597,8 +599,8 @@ Run                    Cycles       Symbols per stream    Worst symbol
 =====================  ===========  ====================  ================
 ``full_load20``        98,411,019   2,607 and 2,603       68.70 dB
 ``frames20``           98,410,765   1,781 and 1,723       66.66 dB
-``relock_same_phase``  5,315,869    10 and 10             70.10 dB
-``relock_one_off``     5,315,885    10 and 10             70.09 dB
+``relock_same_phase``  5,315,870    10 and 10             70.19 dB
+``relock_one_off``     5,315,891    10 and 10             69.99 dB
 =====================  ===========  ====================  ================
 
 These four runs stand in ``dv/top/tb_top.release`` with the other release
