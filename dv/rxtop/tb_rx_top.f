@@ -6,6 +6,7 @@ dv/top/tba_tb_if.sv
 dv/rxtop/tba_rx_tb_if.sv
 dv/rxtop/tba_rx_axi_sva.sv
 dv/rxtop/tba_rx_watch_pkg.sv
+dv/rxtop/tba_rx_tail_pkg.sv
 dv/rxtop/tba_rx_env_pkg.sv
 dv/rxtop/tba_rx_pool_sva.sv
 dv/unit/rxdma/tba_rxdma_order_model.sv
@@ -13,4 +14,5 @@ dv/unit/rxdma/tba_rxdma_order_sva.sv
 dv/unit/rxdma/tba_rxdma_binds.sv
 dv/rxtop/tba_rx_binds.sv
 dv/rxtop/tba_rx_pool_watch.sv
+dv/rxtop/tba_rx_tail_watch.sv
 dv/rxtop/tb_rx_top.sv
