@@ -203,6 +203,15 @@ class tba_rx_tail_tests;
         prach_jobs.push_back(j);
       end
     end
+    // The timing above against the design: a job pushed in cycle t is offered in t + 3 at the earliest
+    begin
+      longint least = -1;
+      foreach (sym_jobs[i])
+        if (sym_jobs[i].offer >= 0 && (least < 0 || sym_jobs[i].offer - sym_jobs[i].push < least))
+          least = sym_jobs[i].offer - sym_jobs[i].push;
+      $display("[tail] symbol jobs started %0d cycles after their push at the earliest", least);
+      if (least >= 0 && least < 3) error($sformatf("a symbol job started %0d cycles after its push", least));
+    end
     foreach (tba_rx_tail_pkg::offers[i]) begin
       longint lo = rel(tba_rx_tail_pkg::offers[i].cycle);
       longint hi = (i < tba_rx_tail_pkg::takes.size()) ? rel(tba_rx_tail_pkg::takes[i]) : check_at;
