@@ -71,12 +71,17 @@ reason.
        about 1,105,400 bits, over its budget, and the storage that other
        receive units could give back without a change of behaviour is about
        2,600 bits. Every other row of the pool table leaves 4 or more pages.
-   * - PRACH tail rule not checked at the top level
-     - The scheduler starts no PRACH job while a window is in its last 264
-       samples, which keeps a PRACH job from delaying a burst of symbol jobs
-       and holds the pool's need at 113. The rule is asserted in the
-       scheduler and its hold is reached in ``tb_rxwin``, but no top-level
-       run aligns a PRACH capture's end with a window tail to show the hold.
+   * - PRACH job push seen only through its start
+     - The ``prach_tail`` runs cannot see a PRACH job's push, which is not a
+       port, and take a job as ready from the latest push the specification
+       allows (3,600 cycles after the stream's last sequence beat, 270 for
+       format 4). With the tail shortened to 100 samples in a copy of the RTL,
+       a format 4 job reached the FFT port 275 cycles after that beat.
+       Symbol jobs start 3 cycles after their push, so either the PRACH job
+       left the capture unit 2 cycles later than the specification allows or
+       the scheduler starts PRACH jobs later than symbol jobs. The
+       specification gives only the earliest start of a pushed job, and the
+       ports the test may read cannot tell the two apart.
    * - Frame-long sub-cases that run in the release list only
      - Each block's landing list keeps at most three runs of a frame or
        more. The downlink's single-change frame-long runs are gathered into

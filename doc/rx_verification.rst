@@ -107,14 +107,35 @@ prach_relock_mid     carriers, or in its middle: no slot of the cut occasion, ev
                      page back, then a new lock with format 0
 prach_skip           formats 2 and 3 with occasions inside the running ones: the skip
                      counter as each record arrives, only the running occasions' slots
+prach_tail_first,    a PRACH job becomes ready at the first, a middle and the last
+prach_tail_mid,      sample of a window's tail (format 4 in UpPTS, format 0 beside an
+prach_tail_last      extended-CP symbol, format 0 behind the other carrier's symbol
+                     jobs): no PRACH job starts in a tail or ahead of a symbol job,
+                     and it starts once neither holds it
+prach_size           format 4 to 0 across a relock with PRACH strides that fit format
+                     4 only: slot-size drop, counter, no write outside a slot
+prach_x2_f3          format 3 on carrier 0 and format 1 on carrier 1 in subframe 9 of
+                     an even frame across the PRACH settings commit (release)
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
 to 7 million cycles), so the landing list runs the first two in the team's
 simulator alone and ``pool_worst`` in Verilator alone, where its cover bin
-counts. The run
-marked release, ``reconfig_ok``, stands in ``tb_rx_top.release``, which
-``make rx-release`` and ``make regress`` run.
+counts. The runs
+marked release, ``reconfig_ok`` and ``prach_x2_f3``, stand in
+``tb_rx_top.release``, which ``make rx-release`` and ``make regress`` run.
+
+The ``prach_tail`` runs read the job starts at the scheduler's FFT port
+through a monitor bound into ``tba_rxsched``, and take the window and capture
+timing from the case and the interface specification. A window's tail holds
+from the third cycle after the first beat of sample 1,784 on its earliest
+stream to its last beat, and a PRACH job counts as ready from the latest
+cycle in which the specification lets its capture unit push it. Each run
+fails if a PRACH job starts in a tail or ahead of a queued symbol job, if the
+FFT port stays free for more than 8 cycles while a ready PRACH job is held by
+neither (the specification gives no latest cycle for that start, so the 8
+cycles are the testbench's own bound), or if no tail alone holds a ready job from the sample the run aims
+at (below 8, 88 to 175, or 256 and above).
 
 Units
 -----
