@@ -307,11 +307,14 @@ whose covering test does not exist yet says so.
        every setting (19,264 bytes for symbols, and 13,632 for PRACH, since
        strides are multiples of 64 bytes).
      - top-level runs ``tb_rx_top:reconfig_ok`` and
-       ``tb_rx_top:reconfig_small`` (6 to 100 RBs and compressed to
-       uncompressed on carrier 0 across a relock while carrier 1 runs, with
+       ``tb_rx_top:reconfig_small`` (6 RBs compressed to 100 RBs
+       uncompressed on carrier 0 at a commit while carrier 1 runs, with
        strides that hold and with strides too small, a port assertion that
-       no write leaves its slot), unit run ``tb_rxdma:size`` (strides just
-       enough and one beat short)
+       no write leaves its slot), ``tb_rx_top:reconfig_relock`` (the same
+       change across a relock with strides too small),
+       ``tb_rx_top:prach_size`` (PRACH format 4 to 0 across a relock with
+       PRACH strides that fit format 4 only), unit run ``tb_rxdma:size``
+       (symbol strides just enough and 64 bytes short)
    * - X2
      - FDD PRACH format 1 in subframe 9 of an even frame: 404 of its 1,024
        samples fall in frame f and 620 in frame f + 1. A commit at that
@@ -326,9 +329,11 @@ whose covering test does not exist yet says so.
      - unit runs ``tb_prach:x2`` (formats 1 and 3 in subframe 9 running into
        the next frame, followed by an occasion with other settings) and
        ``tb_prach_occ:fdd`` (subframe 9 occasions); top-level run
-       ``tb_rx_top:prach_x2`` (formats 1 and 3 in subframe 9 with a commit
-       that changes the PRACH frequency, format and shift at that frame
-       boundary, checked against the model); ``tb_rx_top:prach_skip``
+       ``tb_rx_top:prach_x2`` (format 1 on both carriers in subframe 9
+       with a commit that changes the PRACH frequency, format and shift at
+       that frame boundary, checked against the model) and the release run
+       ``tb_rx_top:prach_x2_f3`` (the same with format 3 on carrier 0, in an
+       even frame); ``tb_rx_top:prach_skip``
        (occasions inside running ones skipped and counted)
    * - X3
      - Adding the receive path to the downlink block puts its storage at
@@ -348,7 +353,11 @@ whose covering test does not exist yet says so.
        runs ``tb_rx_top:pool_high`` (aligned carriers with write
        back-pressure, exactly the derived high-water mark) and
        ``tb_rx_top:pool_worst`` (the derived worst case on purpose, no
-       window or capture lost, high-water mark at most the derived bound)
+       window or capture lost, high-water mark at most the derived bound),
+       ``tb_rx_top:prach_tail_first``, ``prach_tail_mid`` and
+       ``prach_tail_last`` (a PRACH job ready at the first, a middle and the
+       last sample of a window's tail starts only after the tail and the
+       window's symbol jobs)
    * - X4
      - RX_DELAY of -8,454 cycles is 2 mod 4 and 10 mod 16, so the uplink
        frame starts between ADC samples, no sample is the programmed one,
@@ -361,9 +370,13 @@ whose covering test does not exist yet says so.
        every frame start is a 30.72, 7.68 and 1.28 Msps sample.
      - unit run ``tb_rx_timer:phases`` (RX_ADVANCE at all 16 values mod 16
        against all four valid phases), top-level runs
-       ``tb_rx_top:crand_s1`` to ``crand_s4`` (advances at phases 2, 7, 11
-       and 12 mod 16 with valid phases 1, 2, 3 and 0, every bin checked
-       against the model)
+       ``tb_rx_top:crand_s1`` to ``crand_s4`` (RX_ADVANCE at 10, 15, 3 and 4
+       mod 16 with valid phases 1, 2, 3 and 0, so the frame start falls 3, 1
+       and 2 cycles before an ADC sample in the first three runs and on one
+       in the fourth, every bin checked against the model) and
+       ``tb_rx_top:prach0`` to ``prach4`` (every format with the frame start
+       1 to 3 cycles before an ADC sample, every PRACH bin checked against
+       the model)
    * - X5
      - The header write of slot 5 returns SLVERR, and the producer index
        advances anyway, so software reads the header of slot 5's previous lap
