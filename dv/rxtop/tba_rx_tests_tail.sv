@@ -8,6 +8,8 @@
 //   symbols, format 4 there and FFT_ADV 13. The last job of a stream leaves
 //   12 to 17 Ts after its last sequence sample, which is tail sample 0 to 5
 //   of symbol 13.
+// - prach_tail_before: the same with FFT_ADV 7, so the jobs of the first
+//   streams leave in the sample before that tail and must start at once.
 // - prach_tail_mid: carrier 0 alone, FDD, extended CP in subframe 0, FFT_ADV
 //   60 and format 0 there. The jobs leave at tail sample 95 to 132 of
 //   symbol 10.
@@ -310,9 +312,26 @@ class tba_rx_tail_tests;
         reached.push_back(pos);
       end
     end
+    want_before();
     want("tail_first", reached, 0.0, 8.0);
     want("tail_middle", reached, 88.0, 176.0);
     want("tail_last", reached, 256.0, real'(TAIL));
+  endfunction
+
+  // A PRACH job decided in the sample before a tail, up to the cycle before its flag
+  function void want_before();
+    bit found = 0;
+    if (!$test$plusargs("tail_before")) return;
+    foreach (prach_jobs[i])
+      foreach (tails[w])
+        if (prach_jobs[i].offer >= 0 && prach_jobs[i].offer - 1 >= tails[w].first_beat - TS &&
+            prach_jobs[i].offer - 1 < tails[w].hold.lo) begin
+          found = 1;
+          $display("[tail] PRACH job of stream %0d started in cycle %0d, %0d cycles before the tail of carrier %0d sf %0d sym %0d begins",
+                   prach_jobs[i].stream, prach_jobs[i].offer, tails[w].first_beat - prach_jobs[i].offer,
+                   tails[w].car, tails[w].subframe, tails[w].symbol);
+        end
+    if (!found) error("+tail_before: no PRACH job started in the sample before a tail");
   endfunction
 
   function void want(string key, real reached[$], real lo, real hi);
