@@ -354,10 +354,11 @@ whose covering test does not exist yet says so.
        back-pressure, exactly the derived high-water mark) and
        ``tb_rx_top:pool_worst`` (the derived worst case on purpose, no
        window or capture lost, high-water mark at most the derived bound),
-       ``tb_rx_top:prach_tail_first``, ``prach_tail_mid`` and
-       ``prach_tail_last`` (a PRACH job ready at the first, a middle and the
-       last sample of a window's tail starts only after the tail and the
-       window's symbol jobs)
+       ``tb_rx_top:prach_tail_before``, ``prach_tail_first``,
+       ``prach_tail_mid`` and ``prach_tail_last`` (a PRACH job ready in the
+       sample before a window's tail starts at once, and one ready at the
+       first, a middle and the last sample of the tail only after the tail
+       and the window's symbol jobs)
    * - X4
      - RX_DELAY of -8,454 cycles is 2 mod 4 and 10 mod 16, so the uplink
        frame starts between ADC samples, no sample is the programmed one,

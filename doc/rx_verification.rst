@@ -107,11 +107,12 @@ prach_relock_mid     carriers, or in its middle: no slot of the cut occasion, ev
                      page back, then a new lock with format 0
 prach_skip           formats 2 and 3 with occasions inside the running ones: the skip
                      counter as each record arrives, only the running occasions' slots
-prach_tail_first,    a PRACH job becomes ready at the first, a middle and the last
-prach_tail_mid,      sample of a window's tail (format 4 in UpPTS, format 0 beside an
-prach_tail_last      extended-CP symbol, format 0 behind the other carrier's symbol
-                     jobs): no PRACH job starts in a tail or ahead of a symbol job,
-                     and it starts once neither holds it
+prach_tail_before,   a PRACH job becomes ready in the sample before a window's tail,
+prach_tail_first,    and at the first, a middle and the last sample of the tail
+prach_tail_mid,      (format 4 in UpPTS, format 0 beside an extended-CP symbol,
+prach_tail_last      format 0 behind the other carrier's symbol jobs): no PRACH job
+                     starts in a tail or ahead of a symbol job, and it starts once
+                     neither holds it
 prach_size           format 4 to 0 across a relock with PRACH strides that fit format
                      4 only: slot-size drop, counter, no write outside a slot
 prach_x2_f3          format 3 on carrier 0 and format 1 on carrier 1 in subframe 9 of
@@ -135,7 +136,9 @@ fails if a PRACH job starts in a tail or ahead of a queued symbol job, if the
 FFT port stays free for more than 8 cycles while a ready PRACH job is held by
 neither (the specification gives no latest cycle for that start, so the 8
 cycles are the testbench's own bound), or if no tail alone holds a ready job from the sample the run aims
-at (below 8, 88 to 175, or 256 and above).
+at (below 8, 88 to 175, or 256 and above). ``prach_tail_before`` fails
+unless a PRACH job starts in the sample before a tail. Between them the
+first two runs fail for a hold of 265 samples or more and of 258 or fewer.
 
 Units
 -----

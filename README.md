@@ -172,7 +172,7 @@ Receive block:
 | PRACH ring full, relock during a capture, skipped occasions | no write for a slot that finds its ring full, counter and interrupt, the next slot written with the next sequence number; no slot of a cut occasion and every page back before the new lock; skip counter and no slot for a skipped occasion, the running one checked against the model | `make test` (`tb_rx_top:prach_ring_full`, `prach_relock`, `prach_relock_mid`, `prach_skip`) |
 | Pool high-water, aligned carriers with write back-pressure | 69 pages in use, exactly the derived figure, 113 pages | `make test` (`tb_rx_top:pool_high`) |
 | Pool at the derived worst case: aligned carriers, format 2 finishing on all eight streams just after the symbol windows, write channel stopped 2 us in each job, FFT_ADV rising by 127 at that frame start | 113 pages in use of 113 (derived need 113, margin 0), 4,386 cycles after the windows end, no window or capture lost, every slot checked against the model | `make test` (`tb_rx_top:pool_worst`) |
-| PRACH tail rule: a PRACH job ready at the first, a middle and the last sample of a window's tail | no PRACH job started in a tail or ahead of a symbol job; held from tail samples 4.9, 132.1 and 262.5, started as soon as the window's symbol jobs had gone (no free cycle of the FFT port), both simulators | `make test` (`tb_rx_top:prach_tail_first`, `prach_tail_mid`, `prach_tail_last`) |
+| PRACH tail rule: a PRACH job ready in the sample before a window's tail, and at the first, a middle and the last sample of the tail | no PRACH job started in a tail or ahead of a symbol job; jobs started 13 and 9 cycles before a tail, held from tail samples 4.9, 132.1 and 262.5, started as soon as the window's symbol jobs had gone, both simulators | `make test` (`tb_rx_top:prach_tail_before`, `prach_tail_first`, `prach_tail_mid`, `prach_tail_last`) |
 | Saturation status | only the saturating symbol's antenna is marked, in one symbol of one stream, in four symbols of aligned carriers with neighbours of both carriers back to back in the FFT, before PRACH jobs, and from the first FFT stages on | `make test` (`tb_rx_top:sat_one`, `sat_neighbours`, `sat_prach`, `sat_early`) |
 | Storage | 1,097,202 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
 | Synthesis at the slow corner | 324,761 cells, +6 ps estimated setup slack at 491.52 MHz | `make synth` |
