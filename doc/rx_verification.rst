@@ -137,8 +137,11 @@ FFT port stays free for more than 8 cycles while a ready PRACH job is held by
 neither (the specification gives no latest cycle for that start, so the 8
 cycles are the testbench's own bound), or if no tail alone holds a ready job from the sample the run aims
 at (below 8, 88 to 175, or 256 and above). ``prach_tail_before`` fails
-unless a PRACH job starts in the sample before a tail. Between them the
-first two runs fail for a hold of 265 samples or more and of 258 or fewer.
+unless a PRACH job starts in the sample before a tail. With RX_PRACH_HOLD
+set to 0, 1, 100 or 258 samples ``prach_tail_first`` fails, and with 265 or
+270 ``prach_tail_before`` fails. Holds of 259 to 263 samples were not tried,
+and the jobs of ``prach_tail_first`` leave so close to sample 5 of the tail
+that these may pass.
 
 Units
 -----
