@@ -1,0 +1,221 @@
+`timescale 1ns / 1ps
+
+// Synthesized receive block from unknown state: every control output is known in and after reset.
+module tb_gate_rx_reset;
+  import tba_pkg::*;
+
+  localparam realtime PERIOD = 2.034ns;
+  localparam int unsigned RESET_CYCLES = 32;
+  localparam int unsigned SETTLE_CYCLES = 8;  // reset cycles before outputs are judged
+  localparam int unsigned IDLE_CYCLES = 2000;
+  localparam int unsigned WATCHDOG_CYCLES = RESET_CYCLES + IDLE_CYCLES + 100;
+
+  logic                   clk;
+  logic                   rst_n;
+
+  // PORTS
+  logic                   axil_awready;
+  logic                   axil_wready;
+  logic                   axil_bvalid;
+  logic [            1:0] axil_bresp;
+  logic                   axil_arready;
+  logic                   axil_rvalid;
+  logic [AXIL_DATA_W-1:0] axil_rdata;
+  logic [            1:0] axil_rresp;
+  logic                   axi_awvalid;
+  logic [ AXI_ADDR_W-1:0] axi_awaddr;
+  logic [            7:0] axi_awlen;
+  logic [            2:0] axi_awsize;
+  logic [            1:0] axi_awburst;
+  logic [   AXI_ID_W-1:0] axi_awid;
+  logic [            3:0] axi_awcache;
+  logic [            2:0] axi_awprot;
+  logic                   axi_wvalid;
+  logic [ AXI_DATA_W-1:0] axi_wdata;
+  logic [ AXI_STRB_W-1:0] axi_wstrb;
+  logic                   axi_wlast;
+  logic                   axi_bready;
+  logic                   irq;
+
+  tba_rx_top u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_axil_awvalid(1'b0),
+      .o_axil_awready(axil_awready),
+      .i_axil_awaddr ('0),
+      .i_axil_awprot ('0),
+      .i_axil_wvalid (1'b0),
+      .o_axil_wready (axil_wready),
+      .i_axil_wdata  ('0),
+      .i_axil_wstrb  ('0),
+      .o_axil_bvalid (axil_bvalid),
+      .i_axil_bready (1'b1),
+      .o_axil_bresp  (axil_bresp),
+      .i_axil_arvalid(1'b0),
+      .o_axil_arready(axil_arready),
+      .i_axil_araddr ('0),
+      .i_axil_arprot ('0),
+      .o_axil_rvalid (axil_rvalid),
+      .i_axil_rready (1'b1),
+      .o_axil_rdata  (axil_rdata),
+      .o_axil_rresp  (axil_rresp),
+      .o_axi_awvalid (axi_awvalid),
+      .i_axi_awready (1'b0),
+      .o_axi_awaddr  (axi_awaddr),
+      .o_axi_awlen   (axi_awlen),
+      .o_axi_awsize  (axi_awsize),
+      .o_axi_awburst (axi_awburst),
+      .o_axi_awid    (axi_awid),
+      .o_axi_awcache (axi_awcache),
+      .o_axi_awprot  (axi_awprot),
+      .o_axi_wvalid  (axi_wvalid),
+      .i_axi_wready  (1'b0),
+      .o_axi_wdata   (axi_wdata),
+      .o_axi_wstrb   (axi_wstrb),
+      .o_axi_wlast   (axi_wlast),
+      .i_axi_bvalid  (1'b0),
+      .o_axi_bready  (axi_bready),
+      .i_axi_bresp   ('0),
+      .i_axi_bid     ('0),
+      .i_frame_pulse (1'b0),
+      .i_adc_valid   (1'b0),
+      .i_adc_iq      ('0),
+      .o_irq         (irq)
+  );
+
+  // CONTROL OUTPUTS
+  localparam int unsigned N_CONTROL = 10;
+  logic [N_CONTROL-1:0] control;
+  string control_names[N_CONTROL] = '{
+      "o_axil_awready",
+      "o_axil_wready",
+      "o_axil_bvalid",
+      "o_axil_arready",
+      "o_axil_rvalid",
+      "o_axi_awvalid",
+      "o_axi_wvalid",
+      "o_axi_wlast",
+      "o_axi_bready",
+      "o_irq"
+  };
+
+  assign control = {
+    irq,
+    axi_bready,
+    axi_wlast,
+    axi_wvalid,
+    axi_awvalid,
+    axil_rvalid,
+    axil_arready,
+    axil_bvalid,
+    axil_wready,
+    axil_awready
+  };
+
+  // CLOCK AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = ~clk;
+  end
+
+  int unsigned cycle;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // CHECKS
+  int unsigned errors;
+  int unsigned checked;
+  int unsigned unknown_checks[N_CONTROL];  // checks that saw the output unknown
+
+  task automatic check_known(string phase);
+    for (int index = 0; index < N_CONTROL; index++) begin
+      if ($isunknown(control[index])) begin
+        errors++;
+        unknown_checks[index]++;
+        if (errors <= 20) begin
+          $error("%s, cycle %0d: %s is %b", phase, cycle, control_names[index], control[index]);
+        end
+      end
+    end
+    checked++;
+  endtask
+
+  // The write master keeps its valids low in reset
+  task automatic check_reset_valids();
+    if (axi_awvalid !== 1'b0 || axi_wvalid !== 1'b0) begin
+      errors++;
+      $error("cycle %0d: an AXI valid is not low in reset (aw %b w %b)", cycle, axi_awvalid,
+             axi_wvalid);
+    end
+  endtask
+
+  // Unknown bits of one data output, printed when there are any
+  function automatic int unsigned count_unknown(string name, logic [AXI_DATA_W-1:0] value,
+                                                int unsigned width);
+    int unsigned count = 0;
+    for (int bit_index = 0; bit_index < width; bit_index++) begin
+      if ($isunknown(value[bit_index])) count++;
+    end
+    if (count != 0) $display("  %s: %0d of %0d bits unknown", name, count, width);
+    return count;
+  endfunction
+
+  int unsigned unknown_data_bits;
+
+  initial begin
+    cycle   = 0;
+    errors  = 0;
+    checked = 0;
+    rst_n   = 1'b0;
+
+    repeat (SETTLE_CYCLES) @(posedge clk);
+    for (int count = SETTLE_CYCLES; count < RESET_CYCLES; count++) begin
+      @(negedge clk);
+      check_known("in reset");
+      check_reset_valids();
+      @(posedge clk);
+    end
+
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int count = 0; count < IDLE_CYCLES; count++) begin
+      @(negedge clk);
+      check_known("after reset");
+    end
+
+    // Data outputs are reported, not judged
+    $display("unknown data output bits at the end:");
+    unknown_data_bits = 0;
+    unknown_data_bits += count_unknown("o_axil_bresp", AXI_DATA_W'(axil_bresp), 2);
+    unknown_data_bits += count_unknown("o_axil_rdata", AXI_DATA_W'(axil_rdata), AXIL_DATA_W);
+    unknown_data_bits += count_unknown("o_axil_rresp", AXI_DATA_W'(axil_rresp), 2);
+    unknown_data_bits += count_unknown("o_axi_awaddr", AXI_DATA_W'(axi_awaddr), AXI_ADDR_W);
+    unknown_data_bits += count_unknown("o_axi_awlen", AXI_DATA_W'(axi_awlen), 8);
+    unknown_data_bits += count_unknown("o_axi_awsize", AXI_DATA_W'(axi_awsize), 3);
+    unknown_data_bits += count_unknown("o_axi_awburst", AXI_DATA_W'(axi_awburst), 2);
+    unknown_data_bits += count_unknown("o_axi_awid", AXI_DATA_W'(axi_awid), AXI_ID_W);
+    unknown_data_bits += count_unknown("o_axi_awcache", AXI_DATA_W'(axi_awcache), 4);
+    unknown_data_bits += count_unknown("o_axi_awprot", AXI_DATA_W'(axi_awprot), 3);
+    unknown_data_bits += count_unknown("o_axi_wdata", axi_wdata, AXI_DATA_W);
+    unknown_data_bits += count_unknown("o_axi_wstrb", AXI_DATA_W'(axi_wstrb), AXI_STRB_W);
+    $display("unknown data output bits in all: %0d", unknown_data_bits);
+
+    for (int index = 0; index < N_CONTROL; index++) begin
+      if (unknown_checks[index] != 0) begin
+        $display("%s unknown in %0d of %0d checks", control_names[index], unknown_checks[index],
+                 checked);
+      end
+    end
+
+    if (checked != (RESET_CYCLES - SETTLE_CYCLES) + IDLE_CYCLES) begin
+      $fatal(1, "only %0d of the checks ran", checked);
+    end
+    if (errors != 0) $fatal(1, "%0d unknown or wrong control outputs", errors);
+    $display("%0d control outputs known over %0d cycles", N_CONTROL, checked);
+    $display("RESULT: PASS");
+    $finish;
+  end
+
+endmodule
