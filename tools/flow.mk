@@ -135,3 +135,42 @@ gatesim-top: synth-tba_top
 	@grep -q "RESULT: PASS" $$(FLOW_DIR)/gatesim/top.log || { tail -n 30 $$(FLOW_DIR)/gatesim/top.log; exit 1; }
 	@grep "RESULT" $$(FLOW_DIR)/gatesim/top.log
 endef
+
+# Gate-level tests of the receive block, on the netlist of synth-tba_rx_top:
+# the reset test, and the top-level smoke run through the test runner with
+# its pre-run stimulus step and post-run model check. The runner's file list
+# is replaced by the gate-level one, which leaves out the binds into the
+# block's inner signals. The Makefile instantiates the rules with
+# $(eval $(FLOW_RX_GATE_RULES)).
+FLOW_RX_GATE_LIST      = dv/gate/gate_rx_reset.f
+FLOW_RX_GATE_TOP       = tb_gate_rx_reset
+FLOW_RX_GATE_TOP_LIST  = dv/gate/gate_rx_top.f
+FLOW_RX_GATE_TOP_RUN   = tb_rx_top:smoke
+FLOW_RX_GATE_TIMEOUT  ?= 14400
+FLOW_RX_GATE_NETLIST  ?= $(FLOW_DIR)/unit/tba_rx_top/tba_rx_top.v
+FLOW_RX_GATE_SIM_CMD   = poppy sim --timescale 1ns/1ps -nospecify -f $(FLOW_RX_GATE_TOP_LIST) \
+                         --top {top} --seed {seed} {plusargs}
+
+define FLOW_RX_GATE_RULES
+.PHONY: gatesim-rx gatesim-rx-top
+
+# Synthesized receive block from unknown state through reset
+gatesim-rx: synth-tba_rx_top
+	@mkdir -p $$(FLOW_DIR)/gatesim-rx
+	TBA_CELL_VERILOG=$$(FLOW_CELL_VERILOG) TBA_GATE_NETLIST=$$(FLOW_RX_GATE_NETLIST) \
+	    poppy sim --timescale 1ns/1ps -nospecify -f $$(FLOW_RX_GATE_LIST) --top $$(FLOW_RX_GATE_TOP) --seed 1 \
+	    > $$(FLOW_DIR)/gatesim-rx/sim.log 2>&1 || { tail -n 30 $$(FLOW_DIR)/gatesim-rx/sim.log; exit 1; }
+	@grep -q "RESULT: PASS" $$(FLOW_DIR)/gatesim-rx/sim.log || { tail -n 30 $$(FLOW_DIR)/gatesim-rx/sim.log; exit 1; }
+	@sed -n '/^unknown data output bits at the end/,$$$$p' $$(FLOW_DIR)/gatesim-rx/sim.log
+
+# Synthesized receive block in its top-level testbench, one run of the list.
+# A known issue of the RTL run does not excuse the netlist, so only PASS counts.
+gatesim-rx-top: synth-tba_rx_top
+	@mkdir -p $$(FLOW_DIR)/gatesim-rx
+	TBA_CELL_VERILOG=$$(abspath $$(FLOW_CELL_VERILOG)) TBA_GATE_NETLIST=$$(abspath $$(FLOW_RX_GATE_NETLIST)) \
+	    $$(PYTHON) dv/run_tests.py --sim template --label gate --out $$(FLOW_DIR)/gatesim-rx \
+	    --sim-cmd '$$(FLOW_RX_GATE_SIM_CMD)' --jobs 1 --timeout $$(FLOW_RX_GATE_TIMEOUT) \
+	    $$(FLOW_RX_GATE_TOP_RUN) > $$(FLOW_DIR)/gatesim-rx/top.log 2>&1 || { cat $$(FLOW_DIR)/gatesim-rx/top.log; exit 1; }
+	@cat $$(FLOW_DIR)/gatesim-rx/top.log
+	@grep -q "^PASS .* $$(FLOW_RX_GATE_TOP_RUN) " $$(FLOW_DIR)/gatesim-rx/top.log
+endef
