@@ -165,6 +165,7 @@ synth-block-%:
 
 # IMPLEMENTATION (unit synthesis, layout, equivalence, gate-level tests; rules in tools/flow.mk)
 $(eval $(FLOW_RULES))
+$(eval $(FLOW_RX_GATE_RULES))
 
 clean:
 	rm -rf $(BUILD)
