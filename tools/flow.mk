@@ -64,7 +64,10 @@ FLOW_ORFS      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 FLOW_GATE_LIST    = dv/gate/gate_reset.f
 FLOW_GATE_TOP     = tb_gate_reset
 FLOW_GATE_TOP_LIST = dv/gate/gate_top.f
-FLOW_GATE_TOP_TEST = +test=smoke
+FLOW_GATE_TOP_RUN  = tb_top:smoke
+FLOW_GATE_TIMEOUT ?= 14400
+FLOW_GATE_SIM_CMD  = poppy sim --timescale 1ns/1ps -nospecify -f $(FLOW_GATE_TOP_LIST) \
+                     --top {top} --seed {seed} {plusargs}
 FLOW_GATE_NETLIST ?= $(FLOW_DIR)/unit/tba_top/tba_top.v
 FLOW_CELL_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
@@ -126,14 +129,17 @@ gatesim: synth-tba_top
 	@grep -q "RESULT: PASS" $$(FLOW_DIR)/gatesim/sim.log || { tail -n 30 $$(FLOW_DIR)/gatesim/sim.log; exit 1; }
 	@tail -n 3 $$(FLOW_DIR)/gatesim/sim.log
 
-# Synthesized top in the top-level testbench, one test
+# Synthesized top in the top-level testbench, one run of the list through the
+# test runner, so that its post-run model check runs on the netlist too. Only
+# PASS counts, since a known issue of the RTL run does not excuse the netlist.
 gatesim-top: synth-tba_top
 	@mkdir -p $$(FLOW_DIR)/gatesim
-	TBA_CELL_VERILOG=$$(FLOW_CELL_VERILOG) TBA_GATE_NETLIST=$$(FLOW_GATE_NETLIST) \
-	    poppy sim --timescale 1ns/1ps -nospecify -f $$(FLOW_GATE_TOP_LIST) --top tb_top --seed 1 \
-	    $$(FLOW_GATE_TOP_TEST) > $$(FLOW_DIR)/gatesim/top.log 2>&1 || { tail -n 30 $$(FLOW_DIR)/gatesim/top.log; exit 1; }
-	@grep -q "RESULT: PASS" $$(FLOW_DIR)/gatesim/top.log || { tail -n 30 $$(FLOW_DIR)/gatesim/top.log; exit 1; }
-	@grep "RESULT" $$(FLOW_DIR)/gatesim/top.log
+	TBA_CELL_VERILOG=$$(abspath $$(FLOW_CELL_VERILOG)) TBA_GATE_NETLIST=$$(abspath $$(FLOW_GATE_NETLIST)) \
+	    $$(PYTHON) dv/run_tests.py --sim template --label gate --out $$(FLOW_DIR)/gatesim \
+	    --sim-cmd '$$(FLOW_GATE_SIM_CMD)' --jobs 1 --timeout $$(FLOW_GATE_TIMEOUT) \
+	    $$(FLOW_GATE_TOP_RUN) > $$(FLOW_DIR)/gatesim/top.log 2>&1 || { cat $$(FLOW_DIR)/gatesim/top.log; exit 1; }
+	@cat $$(FLOW_DIR)/gatesim/top.log
+	@grep -q "^PASS .* $$(FLOW_GATE_TOP_RUN) " $$(FLOW_DIR)/gatesim/top.log
 endef
 
 # Gate-level tests of the receive block, on the netlist of synth-tba_rx_top:
