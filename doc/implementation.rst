@@ -51,9 +51,11 @@ Clock relaxed by synthesis             no
 The estimate meets the 2,034 ps clock at 491.52 MHz, with 4 ps to spare.
 The latest path runs inside the second CFR stage, from ``can_q2_r`` to
 ``p_qi3_r``. Before the RTL changes of this release the design was 282,010
-cells with +8 ps, on a path of the same form in the first stage. The
-synthesis of ``tba_top`` behind ``make equiv-synth-tba_top`` and the
-gate-level targets gave the same cells, flip-flops and slack.
+cells with +8 ps, on a path of the same form in the first stage. On the
+current RTL, with the downlink modules that the receive block shares,
+``make synth-tba_top`` gives 287,206 cells, 71,102 flip-flops and +45 ps,
+and that netlist is the one behind the equivalence and gate-level runs
+below.
 
 Storage is the designed bits of every memory array plus every flip-flop.
 The limit is 1.1 Mbit.
@@ -167,28 +169,38 @@ their unit, with the macros compared at their pins. For ``tba_grid``,
 the end of an array or constants with unknown bits, and the check lets such
 an x take any value in the netlist.
 
-The synthesized netlist of the whole design was proved equal to the release
-RTL with ``make equiv-synth-tba_top NPROC=2``.
+The synthesized netlists of both blocks were proved equal to the current RTL
+with ``make equiv-synth-tba_rx_top NPROC=2`` and then
+``make equiv-synth-tba_top NPROC=2``, one after the other.
 
-===================================  ==============================================
-Item                                 Result
-===================================  ==============================================
-Verdict                              equal (exit 0, certificate checked)
-Netlist                              278,515 cells and 118 macros
-Compared                             445 output ports and 8,337 macro pins
-Registers                            matched freely, 71,102 in the netlist
-x of the RTL                         may take any value
-Run time                             26 min (4 min synthesis, 22 min check on
-                                     2 threads, machine heavily loaded)
-Peak memory of the check             10.0 GB
-===================================  ==============================================
+===================================  ===========================  ===========================
+Item                                 ``tba_top``                  ``tba_rx_top``
+===================================  ===========================  ===========================
+Verdict                              equal (exit 0, certificate   equal (exit 0, certificate
+                                     checked)                     checked)
+Netlist                              287,206 cells, 118 macros    324,761 cells, 125 macros
+Compared                             445 output ports and 8,337   252 output ports and 5,659
+                                     macro pins                   macro pins
+Registers                            matched freely, 71,102 in    matched freely, 102,962 in
+                                     the netlist                  the netlist
+x of the RTL                         may take any value           may take any value
+Run time                             4.4 min (1.0 min synthesis,  9.0 min (0.8 min synthesis,
+                                     3.4 min check)               7.9 min check)
+Peak memory of the check             9.9 GB                       11.7 GB
+===================================  ===========================  ===========================
 
-The x of the RTL come from constants with unknown bits, indices that can
-pass the end of an array and the two head outputs of the CP unit's symbol
-queue (``o_head_sym`` and ``o_head_playable``), as the reference's findings
-named them on the RTL before this release, where the same target also
-passed (282,010 cells). The check takes as many threads as ``NPROC``. All
-run times in these notes were taken on a shared machine under load.
+Both checks ran on 2 threads while other jobs shared the machine. The peak
+memory is the checker's own figure. The x of the downlink RTL come from
+constants with unknown bits, indices that can pass the end of an array and
+the two head outputs of the CP unit's symbol queue (``o_head_sym`` and
+``o_head_playable``). Those of the receive RTL come from constants, indices
+and a memory read that can pass the end of its array, which is the PRACH
+decimator's history of 35 words. On the release RTL the downlink check also
+passed (278,515 cells, 445 output ports and 8,337 macro pins, 26 min and
+10.0 GB). The downlink netlist was synthesized again for its check and came
+out the same file as the one that the gate-level runs below used. The check
+takes as many threads as ``NPROC``. All run times in these notes were taken
+on a shared machine under load.
 
 The shared half-band kernel of ``tba_duc`` replaced two copies of the same
 structure. The synthesized netlists of the old and the new ``tba_duc`` are the
@@ -197,42 +209,81 @@ one-to-one renaming of internal names. A direct check of the old netlist
 against the new RTL gave no verdict, because no register kept its name. A probe that swapped one AND gate for an OR in the routed
 ``tba_timer`` was found not equal.
 
-Gate level (``make gatesim``, ``make gatesim-top``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Gate level (``make gatesim*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both targets run the synthesized ``tba_top`` netlist of the release RTL
-with the ASAP7 cell models (zero delay) and our macro models, starting from
-unknown values.
+Every gate-level target runs the synthesized netlist of its block on the
+current RTL with the ASAP7 cell models (zero delay) and our macro models,
+starting from unknown values. The downlink targets use the netlist of
+``synth-tba_top`` and the receive targets that of ``synth-tba_rx_top``, which
+the equivalence runs above proved.
 
-``dv/gate/tb_gate_reset.sv`` holds the inputs idle and reset low for 32
+The reset tests (``dv/gate/tb_gate_reset.sv`` and
+``dv/gate/tb_gate_rx_reset.sv``) hold the inputs idle and reset low for 32
 cycles. From the eighth cycle of reset and over the 2,000 cycles after it,
-all 13 control outputs (AXI4-Lite and AXI4 valids and readies,
-``o_axi_wlast``, ``o_dac_valid``, ``o_irq``) must be known, and the AXI4
-valids must be low in reset. At the end, 160 bits of ``o_dac_iq`` and
-``o_axil_rdata`` are still unknown. The test only reports them, because no
-frame pulse or read has arrived.
+every control output below must be known, and the AXI4 valids must be low in
+reset. The data outputs are only reported, because no frame pulse, sample or
+read arrives.
 
-``make gatesim-top`` runs the top-level ``smoke`` test of
-``dv/top/tb_top.sv`` with seed 1 on the same netlist. Its file list now
-reads the bus covergroups as well, which the testbench instantiates and
-without which it did not compile.
+==============  ================================================================
+Block           Control outputs checked
+==============  ================================================================
+``tba_top``     ``o_axil_awready``, ``o_axil_wready``, ``o_axil_bvalid``,
+                ``o_axil_arready``, ``o_axil_rvalid``, ``o_axi_arvalid``,
+                ``o_axi_rready``, ``o_axi_awvalid``, ``o_axi_wvalid``,
+                ``o_axi_wlast``, ``o_axi_bready``, ``o_dac_valid``, ``o_irq``
+``tba_rx_top``  ``o_axil_awready``, ``o_axil_wready``, ``o_axil_bvalid``,
+                ``o_axil_arready``, ``o_axil_rvalid``, ``o_axi_awvalid``,
+                ``o_axi_wvalid``, ``o_axi_wlast``, ``o_axi_bready``, ``o_irq``
+==============  ================================================================
 
-====================  ======  =========================================  ===========
-Target                Result  Figures                                    Run time
-====================  ======  =========================================  ===========
-``make gatesim``      pass    13 control outputs known over 2,024        22 s
-                              cycles, 160 data bits unknown at the end
-``make gatesim-top``  pass    600,656 cycles, all scoreboard and         36 min
-                              counter checks met, 0 sample errors
-====================  ======  =========================================  ===========
+The top-level targets hand one line of the run list to the test runner, with
+the gate-level file list in place of the testbench's own. ``tb_top:smoke``
+runs with its post-run accuracy check, and ``tb_rx_top:smoke`` with its
+pre-run stimulus step and its post-run model check. The receive list leaves
+out the page census, the pool watch and the write master's order checker,
+which are bound to inner signals that the netlist does not keep. The AXI
+port rules stay in.
 
-Both were run with ``NPROC=2`` on the netlist of ``synth-tba_top``, which
-``make equiv-synth-tba_top`` had just written.
+=======================  ======  ============================================  ========  ======
+Target                   Result  Figures                                       Run time  Memory
+=======================  ======  ============================================  ========  ======
+``make gatesim``         pass    13 control outputs known over 2,024 cycles,   7 s       0.8 GB
+                                 160 data bits unknown at the end
+``make gatesim-top``     pass    600,656 cycles, scoreboard and counters met,  88 s      0.9 GB
+                                 0 sample errors, SNR 70.20 to 70.22 dB on
+                                 the three antennas with signal
+``make gatesim-rx``      fail    ``o_axi_wlast`` unknown in all 2,024 checks,  13 s      0.8 GB
+                                 the other 9 control outputs known, 205 data
+                                 bits unknown at the end
+``make gatesim-rx-top``  pass    122,321 cycles, 4 slots and 16 antenna        99 s      0.9 GB
+                                 blocks met the model, SNR 68.88 to 73.03 dB,
+                                 largest bin error 0.52 of its bound
+=======================  ======  ============================================  ========  ======
+
+Run times leave out the synthesis (77 s for ``tba_top``, 47 s for
+``tba_rx_top``) and memory is the peak of the largest process. The earlier
+run of ``make gatesim-top`` on the release RTL took 36 min, and we have not
+found why this one was so much shorter.
+
+``make gatesim-rx`` fails. ``o_axi_wlast`` of the receive block is driven
+straight from ``w_last_r`` in ``tba_rxdma_axi``, a data register with no
+reset that is loaded only with a W beat, so it stays unknown until the first
+write. ``o_axi_wvalid`` is low over that time, and AXI ignores WLAST then,
+but the reset test keeps the downlink's rule, which counts WLAST as a control
+output. Resetting ``w_last_r`` would clear the failure. The unknown data bits at the end are
+``o_axil_rdata`` (32), ``o_axil_rresp`` (1 of 2), ``o_axi_awaddr`` (36 of
+40), ``o_axi_awlen`` (8) and ``o_axi_wdata`` (128), with every valid low.
+
+As a probe, one inverter was put in front of bit 23 of the FFT rotator's Q
+sum (``u_fft.u_rot.sum_q_r``) in a copy of the receive netlist. The smoke
+run then still printed its pass line, and its post-run model check failed on
+all 16 antenna blocks of both carriers, with the SNR at 23.7 to 27.9 dB.
 
 Not run
 ~~~~~~~
 
 - A layout of the whole design at once. Units only, as above.
-- Any other top-level test on the synthesized netlist.
-- The gate-level test on routed netlists.
+- The gate-level tests on routed netlists, and any top-level run beyond
+  ``smoke`` on the synthesized netlists.
 - A DRC or LVS of the GDS beyond the router's own checks.
