@@ -271,9 +271,12 @@ straight from ``w_last_r`` in ``tba_rxdma_axi``, a data register with no
 reset that is loaded only with a W beat, so it stays unknown until the first
 write. ``o_axi_wvalid`` is low over that time, and AXI ignores WLAST then,
 but the reset test keeps the downlink's rule, which counts WLAST as a control
-output. Resetting ``w_last_r`` would clear the failure. The unknown data bits at the end are
-``o_axil_rdata`` (32), ``o_axil_rresp`` (1 of 2), ``o_axi_awaddr`` (36 of
-40), ``o_axi_awlen`` (8) and ``o_axi_wdata`` (128), with every valid low.
+output. A scratch copy of the RTL with ``w_last_r`` reset, synthesized the
+same way, passed the reset test with all 10 control outputs known (324,031
+cells, +1 ps estimated slack). The RTL still has the register without
+reset. The unknown data bits at the end are ``o_axil_rdata`` (32),
+``o_axil_rresp`` (1 of 2), ``o_axi_awaddr`` (36 of 40), ``o_axi_awlen`` (8)
+and ``o_axi_wdata`` (128), with every valid low.
 
 As a probe, one inverter was put in front of bit 23 of the FFT rotator's Q
 sum (``u_fft.u_rot.sum_q_r``) in a copy of the receive netlist. The smoke
