@@ -210,11 +210,13 @@ module tba_rxdma_axi
       wq_level_r <= '0;
       w_idx_r    <= '0;
       w_valid_r  <= 1'b0;
+      w_last_r   <= 1'b0;
     end else begin
       if (load) wq_wr_r <= wq_wr_r + 1'b1;
       if (w_end) wq_rd_r <= wq_rd_r + 1'b1;
       wq_level_r <= wq_level_r + OUT_W'(load) - OUT_W'(w_end);
       if (w_load) w_idx_r <= w_end ? '0 : w_idx_r + 1'b1;
+      if (w_load) w_last_r <= (w_idx_r == wq_head.len);
       if (w_load) begin
         w_valid_r <= 1'b1;
       end else if (i_axi_wready) begin
@@ -227,7 +229,6 @@ module tba_rxdma_axi
     if (load) wq_r[wq_wr_r] <= wq_new;
     if (w_load) begin
       w_data_r <= wq_head.hdr ? hdr_beat(i_hdr[wq_head.ring], w_idx_r[1:0]) : i_wb_data;
-      w_last_r <= (w_idx_r == wq_head.len);
     end
   end
 
