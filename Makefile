@@ -110,7 +110,7 @@ rx-release:
 COV_DIR := $(BUILD)/coverage
 
 coverage:
-	$(PYTHON) scripts/coverage_report.py --data $(BUILD)/test/verilator --out $(COV_DIR)
+	$(PYTHON) scripts/coverage_report.py --data $(BUILD)/test/verilator --out $(COV_DIR) --jobs $(NPROC)
 
 # FORMAL
 # Every proof runs from formal/, where its file paths start. A proof passes
