@@ -205,6 +205,7 @@ class tba_rx_scoreboard;
     int prod = 0;
     int seq = 0;
     int next_reset = 0;
+    int next_clear = 0;
     foreach (ddr.closed[k]) if (ddr.closed[k].ring == r && k < ddr.closed_limit) traces.push_back(ddr.closed[k]);
     foreach (model.syms[i]) begin
       tba_rx_sym s = model.syms[i];
@@ -215,6 +216,12 @@ class tba_rx_scoreboard;
         prod = 0;
         seq = 0;
         next_reset++;
+      end
+      // a CLEAR is taken only while the ring is stopped, so no slot spans it
+      while (next_clear < sw.clear_at[r].size() && j < traces.size() &&
+             traces[j].header.aw_at - t0 > sw.clear_at[r][next_clear]) begin
+        prod = 0;
+        next_clear++;
       end
       if (j < traces.size() && tag_matches(traces[j], s)) begin
         tba_rx_slot_trace t = traces[j++];

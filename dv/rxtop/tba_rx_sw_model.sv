@@ -29,6 +29,7 @@ class tba_rx_sw_model;
   int              cons_val[4][$];
   longint          run_at[4][$];   // starts and stops by software or a reset, case cycles
   bit              run_val[4][$];
+  longint          clear_at[4][$]; // CLEAR writes taken, case cycles
   longint          err_seen_at[4][$];
   int              err_slot[4][$];
 
@@ -100,6 +101,7 @@ class tba_rx_sw_model;
       end
       tba_rx_pkg::RXR_CTRL: begin
         if (data[1] && stopped_state(r)) begin
+          clear_at[r].push_back(at);
           cons[r] = 0;
           ddr.cons[r] = 0;
           ddr.set_prod(r, 0);
