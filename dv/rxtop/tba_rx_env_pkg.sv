@@ -14,5 +14,6 @@ package tba_rx_env_pkg;
   `include "tba_rx_tests_prach.sv"
   `include "tba_rx_tests_pool.sv"
   `include "tba_rx_tests_ring.sv"
+  `include "tba_rx_tests_meter.sv"
   `include "tba_rx_tests.sv"
 endpackage
