@@ -37,6 +37,7 @@ class tba_rx_coverage;
       bins header_err = {OUT_HEADER_ERR};
       bins ring_full = {OUT_RING_FULL};
       bins slot_size = {OUT_SLOT_SIZE};
+      bins stopped = {OUT_STOPPED};
       bins flush = {OUT_FLUSH};
       bins refused = {OUT_REFUSED};
     }
