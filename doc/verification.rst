@@ -549,11 +549,35 @@ Coverage
 ~~~~~~~~
 
 Line and branch coverage comes from Verilator running the same testbenches,
-unit and top level, with a target of 90 % of the RTL's lines and branches.
+unit and top level, with a target of 90 % of the RTL's lines and branches for
+the downlink block, for the receive block and for both merged.
 The testbenches, the macro simulation models and the simulator's standard
 package are built without line and branch points (``rtl/lint/coverage.vlt``),
 and every exclusion there carries its reason. The functional bins below are
 counted by the same builds as covergroups and cover properties.
+
+``make coverage`` gives the line and branch figures three times: for the downlink
+block, for the receive block and for both merged, each against 90 %. A run's
+data belongs to the block of its testbench, decided from the file lists:
+
+- A testbench belongs to the receive block when the receive block's file list
+  (``rtl/tba_rx.f``) holds every RTL file it compiles and the downlink's
+  (``rtl/tba.f``) does not hold them all. These are ``tb_rx_top`` and the
+  unit testbenches of the receive block's own units.
+- Every other testbench whose RTL files are all in the downlink's list
+  belongs to the downlink block. The unit testbenches of shared modules
+  alone (``tb_fft``, ``tb_ram``) are among them.
+- A testbench that fits neither stops the report.
+
+A point is counted per instance and carries the testbench's hierarchy, so the
+shared modules (the FFT, the pool, the RAM wrappers, the half-band and NCO
+parts) count in each block through their own instances, and the two blocks'
+points add up to the merged figure, which the report checks. It also fails
+when a block has no data, when a line or branch point of a block lies in a
+module outside that block's file list, and when a run of the landing list
+left no data and is not a known failure. The merged and per-block data and
+the annotated sources are written to ``build/coverage``. The figures are in
+the README and in the receive block's verification plan.
 
 Formal and mutants
 ~~~~~~~~~~~~~~~~~~
@@ -773,7 +797,10 @@ tool's own report. It fails when a run's data does not read, when a bin of
 ``dv/cover_points.txt`` is not in the merged data, when a covergroup bin is
 missing from that list, and when a bin is not hit and not listed in
 ``dv/cover_unmet.txt`` with its reason. Bins that only the frame-long release
-runs reach are marked ``release`` there.
+runs reach are marked ``release`` there. A bin can also name runs after it
+(``testbench:run``), and each of them must reach it in its own data. The
+receive block's PRACH flush bin names ``tb_rx_top:prach_relock`` this way,
+and its stopped bin ``tb_rx_top:ring_stop``.
 
 .. list-table::
    :header-rows: 1
@@ -874,7 +901,8 @@ Targets
      - ``make test``
    * - coverage, 90 % of lines and branches
      - Verilator line and branch coverage of the RTL over the unit and
-       top-level runs, and the cover points above
+       top-level runs, for each block and for both merged, and the cover
+       points above
      - ``make coverage``
 
 No figure is quoted here. Measured results go in the README and the known
