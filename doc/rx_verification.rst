@@ -107,6 +107,14 @@ prach_relock_mid     carriers, or in its middle: no slot of the cut occasion, ev
                      page back, then a new lock with format 0
 prach_skip           formats 2 and 3 with occasions inside the running ones: the skip
                      counter as each record arrives, only the running occasions' slots
+ring_stop            ring 0 stopped just after a slot's first data burst: STOPPING until
+                     the slot is published, then STOPPED and no write. Placement writes
+                     ignored while running, SLOTS stored as 2 and 1,024 at the limits,
+                     CLEAR of PROD, CONS and RING_ERR_SLOT with the sequence number
+                     kept, and a restart whose first slot is slot 0
+meters               clip level and power window committed at the lock, then the peak,
+                     clip count and power of every antenna read through the register
+                     map and checked against the driven samples
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
@@ -138,6 +146,129 @@ Testbench             Reference and cases
 ``tb_prach``,         double-precision PRACH model per format, occasion list from the
 ``tb_prach_occ``      rules, skipped occasions, exhaustion, refused repetitions
 ====================  ======================================================================
+
+Coverage
+--------
+
+``make coverage`` reports line and branch coverage of the receive block on its
+own, from the runs of ``tb_rx_top`` and of the unit testbenches of its own
+units. The shared modules (the FFT, the pool, the RAM wrappers, the half-band
+and NCO parts) count here through their instances in these testbenches. The
+target is 90 % of lines and of branches, as for the downlink block and for
+both blocks merged.
+
+The cover bins of the receive block are covergroups of the top-level
+testbench, sampled by the scoreboard or at the end of a run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_rx_symbol``
+     - once the slot or drop of an expected symbol is resolved
+     - RB count 6, 15, 25, 50, 75, 100, each crossed with compressed or not;
+       CP type crossed with compressed or not; UpPTS symbol; result ``slot``,
+       ``header_err``, ``ring_full``, ``slot_size``, ``stopped``, ``flush`` (a
+       relock or a reset) and ``refused``
+   * - ``cg_rx_prach``
+     - the same for every PRACH repetition
+     - formats 0 to 4; first and second repetition; result ``slot``,
+       ``flush`` and ``ring_full``
+   * - ``cg_rx_prach_skip``
+     - for every occasion skipped because the carrier's previous one runs
+     - formats 1, 2 and 3
+   * - ``cg_rx_antenna``
+     - for every antenna of a published slot
+     - lost block; bus-error status
+   * - ``cg_rx_counters``
+     - at the end of a run
+     - cadence, overrun, ring-full, slot-size, bus-error and pulse-error
+       counters above zero
+   * - ``cg_rx_pool``
+     - by ``pool_worst``
+     - the worst case of the pool size derivation reached
+
+The PRACH ``flush`` result counts a repetition whose capture ended before the
+relock and whose slot the relock then cut. ``prach_relock`` has two such
+repetitions and must reach the bin in its own data, which ``make coverage``
+checks. ``prach_relock_mid`` cuts the first repetition before its capture
+ends, so it has no repetition to sample. In the same way ``ring_stop`` must
+reach the ``stopped`` result of a symbol whose ring software has stopped.
+
+Measured on the landing list in Verilator (``make coverage``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Figure
+     - Result
+     - Target
+   * - receive block lines
+     - 3,471 of 3,683 (94.2 %)
+     - at least 90 %
+   * - receive block branches
+     - 3,240 of 3,420 (94.7 %)
+     - at least 90 %
+   * - downlink block lines
+     - 2,786 of 2,950 (94.4 %)
+     - at least 90 %
+   * - downlink block branches
+     - 3,492 of 3,658 (95.5 %)
+     - at least 90 %
+   * - both blocks merged, lines
+     - 6,257 of 6,633 (94.3 %)
+     - at least 90 %
+   * - both blocks merged, branches
+     - 6,732 of 7,078 (95.1 %)
+     - at least 90 %
+   * - receive cover bins
+     - all 56 hit
+     - every bin hit or listed with its reason
+
+The 392 receive points left (212 lines and 180 branches, counted per
+instance) fall into these groups:
+
+- The register file's instance in ``tb_rx_regs_hdr`` (137 points), which
+  checks the C header's values and writes all ones to every register and
+  reads it back, and makes no other access. ``tb_rx_regs`` reaches these
+  points in its own instance.
+- Arms that Verilator does not count (136 points). An if or case arm that
+  ends in a ``return`` inside a function is never counted, although the
+  branch points of the same lines show the function's results taken: the
+  FFT's rounding and saturation functions (``tba_fft_bf``,
+  ``tba_fft_twiddle``, ``tba_fft_writer``), the PRACH CP lengths by format
+  (``tba_prach``, ``tba_prach_occ``) and the extended CP length of the timer.
+  The half-band kernel's ``half_level`` and the register file's
+  ``cfg_reset`` only set parameters at elaboration.
+- Arms that a parameter rules out in one instance (30 points): the
+  rotation arm of the even FFT stages, the delay loops of the stage whose
+  delay is one, the ``widen`` function in the six stages that never call
+  it, the arm for a low ``i_live`` of the PRACH half-bands, and the arm with
+  neither load nor shift of the DDC's first half-band kernel.
+- Checks that fire only on a fault (21 points): the return arms of the page
+  census functions of the pool, the window and capture page lists and the
+  scheduler's page table (``tba_pool``, ``tba_rx_pages``, ``tba_rxsched``,
+  ``tba_sched_pages``).
+- Points that one instance misses and another reaches (54 points), mostly
+  top-level points that a unit testbench reaches: register accesses that no
+  top-level run makes (VERSION, FRAME_STATUS, the ADVANCE and UPPTS limits,
+  an invalid RB count or PRACH format at a commit, a write answered SLVERR,
+  the placement and CLEAR of rings 1 to 3), a counter at its limit of
+  2^32 - 1, RX_ADVANCE above the longest wait, the intake's waiting and
+  flush arms, the spare page and drop of the window pages, and the negative
+  saturation of the FFT and an NCO quadrant arm, which ``tb_rxfft`` misses
+  and the top level reaches.
+- Points no run reaches (14 points): a flush in the intake's ``IN_ADDR``
+  and ``IN_LEN`` states (``tba_rxdma_in``), the drop arm of the packer's
+  FIFO ``u_fifo`` (``tba_rxpack_fifo``), a frame that ends with no next
+  frame start while the occasion counter runs (``tba_prach_occ``), the
+  ``start_new`` arm of the window decision (``tba_rxwin``) and the ``i_sop``
+  arm of the writer's ``last_id_r`` update (``tba_fft_writer``). No run is
+  written for them yet, and whether each can happen is not shown here.
 
 Write master proof
 ------------------

@@ -112,7 +112,7 @@ the mutants, and last the coverage report:
 | `make lint` | Verilator `-Wall` and slang on the design, waivers in `rtl/lint/verilator.vlt` with their reasons |
 | `make elab` | the synthesis tool's design lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | the model self-tests, then the landing list (the `.tests` file beside each testbench) in the team's simulator and again in Verilator from a random initial state, with coverage counting |
-| `make coverage` | line and branch coverage of the RTL merged over the passing Verilator runs of the landing list, unit and top level, against 90 %, and the test plan's covergroup bins |
+| `make coverage` | line and branch coverage of the RTL over the passing Verilator runs of the landing list, unit and top level, for the downlink block, the receive block and both merged, each against 90 %, and the test plan's covergroup bins |
 | `make formal` | SymbiYosys proofs of the page allocator, the scheduler's progress and its hand-off to the CP unit, and the receive write master's AXI rules, with a bounded check of its slot order |
 | `make mutants` | the 46 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, and the four deliberate test bugs of `dv/mutants/test_bugs.tsv` against their tests |
 
@@ -152,8 +152,8 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Unit layouts at both corners (release 1.0 RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
 | Routed netlists against RTL (release 1.0 RTL) | all 12 units proved equal | `make equiv` |
 | Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
-| Line and branch coverage of the RTL of both blocks (unit and top-level runs of the landing list merged) | 94.1 % of lines (6,243 of 6,633), 94.9 % of branches (6,720 of 7,078), at least 90 % | `make coverage` |
-| Cover bins of the test plan | 127 of 130 hit in CI, the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
+| Line and branch coverage of the RTL (unit and top-level runs of the landing list, each block from its own testbenches) | downlink block 94.4 % of lines (2,786 of 2,950) and 95.5 % of branches (3,492 of 3,658); receive block 94.2 % of lines (3,471 of 3,683) and 94.7 % of branches (3,240 of 3,420); both merged 94.3 % of lines (6,257 of 6,633) and 95.1 % of branches (6,732 of 7,078); at least 90 % each | `make coverage` |
+| Cover bins of the test plan | 128 of 131 hit in CI, all 56 of the receive block among them, the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
 | Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules proved by k-induction, and its header order, producer index steps, header error stop and flush drain checked to depth 28 only, which found a restart from ERROR on a run rise written just before a header error, since fixed (Receive block verification, Write master proof) | `make formal` |
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
@@ -172,6 +172,8 @@ Receive block:
 | PRACH ring full, relock during a capture, skipped occasions | no write for a slot that finds its ring full, counter and interrupt, the next slot written with the next sequence number; no slot of a cut occasion and every page back before the new lock; skip counter and no slot for a skipped occasion, the running one checked against the model | `make test` (`tb_rx_top:prach_ring_full`, `prach_relock`, `prach_relock_mid`, `prach_skip`) |
 | Pool high-water, aligned carriers with write back-pressure | 69 pages in use, exactly the derived figure, 113 pages | `make test` (`tb_rx_top:pool_high`) |
 | Pool at the derived worst case: aligned carriers, format 2 finishing on all eight streams just after the symbol windows, write channel stopped 2 us in each job, FFT_ADV rising by 127 at that frame start | 113 pages in use of 113 (derived need 113, margin 0), 4,386 cycles after the windows end, no window or capture lost, every slot checked against the model | `make test` (`tb_rx_top:pool_worst`) |
+| Ring stop, placement and CLEAR | a ring stopped with a slot in progress reads STOPPING until that slot is published, then STOPPED, and writes nothing; placement writes ignored while running; SLOTS stored as 2 and 1,024 at its limits; CLEAR gives PROD 0, CONS 0 and RING_ERR_SLOT 0 with the sequence number kept, and the first slot after the restart is slot 0 | `make test` (`tb_rx_top:ring_stop`) |
+| ADC meters through the register map | peak and clip count of every antenna since a clear within the driven samples' bounds, power equal to the sum over one window of 256 driven samples, clip level and window taken by the lock's commit | `make test` (`tb_rx_top:meters`) |
 | Saturation status | only the saturating symbol's antenna is marked, in one symbol of one stream, in four symbols of aligned carriers with neighbours of both carriers back to back in the FFT, before PRACH jobs, and from the first FFT stages on | `make test` (`tb_rx_top:sat_one`, `sat_neighbours`, `sat_prach`, `sat_early`) |
 | Storage | 1,097,202 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
 | Synthesis at the slow corner | 324,761 cells, +6 ps estimated setup slack at 491.52 MHz | `make synth` |
