@@ -505,26 +505,18 @@ module tba_prach
   // Decimator outputs and format 4 samples never meet. In each 64-cycle round
   // of h2 outputs the format 4 samples leave in the first 16 cycles, and the
   // engine's outputs 47 + 34k cycles after the round's first request, which
-  // never falls in those 16 cycles (assertion below).
-  logic                smp_valid_r;
-  logic [STREAM_W-1:0] smp_stream_r;
-  cplx16_t             smp_iq_r;
-  logic                smp_sat_r;
+  // never falls in those 16 cycles (assertion below). The capture reads
+  // both straight from their registers to keep a format 4 job within 270
+  // cycles of its stream's last sequence beat.
+  logic                smp_valid;
+  logic [STREAM_W-1:0] smp_stream;
+  cplx16_t             smp_iq;
+  logic                smp_sat;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      smp_valid_r <= 1'b0;
-      smp_sat_r   <= 1'b0;
-    end else begin
-      smp_valid_r <= (direct_r || fir_valid) && !flush_r;
-      smp_sat_r   <= direct_r ? direct_sat_r : fir_sat;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    smp_stream_r <= direct_r ? wr_stream_r : fir_stream;
-    smp_iq_r     <= direct_r ? direct_iq_r : fir_iq;
-  end
+  assign smp_valid  = (direct_r || fir_valid) && !flush_r;
+  assign smp_stream = direct_r ? wr_stream_r : fir_stream;
+  assign smp_iq     = direct_r ? direct_iq_r : fir_iq;
+  assign smp_sat    = direct_r ? direct_sat_r : fir_sat;
 
   // CAPTURE
   logic cap_overrun;
@@ -538,9 +530,9 @@ module tba_prach
       .i_open        (open_ev_r),
       .i_want_first  (want_ev_r),
       .i_stream      (wr_stream_r),
-      .i_smp_valid   (smp_valid_r),
-      .i_smp_stream  (smp_stream_r),
-      .i_smp_iq      (smp_iq_r),
+      .i_smp_valid   (smp_valid),
+      .i_smp_stream  (smp_stream),
+      .i_smp_iq      (smp_iq),
       .i_prach_room  (i_prach_room),
       .o_take        (o_take),
       .i_page_ready  (i_page_ready),
@@ -573,8 +565,8 @@ module tba_prach
       evt_r            <= '0;
       evt_r.prach_skip <= skip;
       evt_r.overrun    <= cap_overrun;
-      evt_r.sat_prach  <= smp_valid_r && smp_sat_r;
-      busy_out_r       <= (busy_r != '0) || occ_valid_r || cap_busy || fir_busy || smp_valid_r;
+      evt_r.sat_prach  <= smp_valid && smp_sat;
+      busy_out_r       <= (busy_r != '0) || occ_valid_r || cap_busy || fir_busy || smp_valid;
     end
   end
 

@@ -169,20 +169,28 @@ module tba_prach_cap
   // Format 4 samples arrive at most one every other cycle, a decimator output
   // at most one every 34 cycles, and the port takes a write in at least one
   // cycle of two, so a sample never finds more than one entry waiting
-  // (assertion below).
+  // (assertion below). An entry that finds the queue empty and the output
+  // register free goes straight to that register, which saves the cycle a
+  // format 4 job needs to meet its latency.
   entry_t [FIFO_DEPTH-1:0] fifo_r;
   logic   [    FIFO_W-1:0] fifo_rd_r;
   logic   [    FIFO_W-1:0] fifo_wr_r;
   logic   [      FIFO_W:0] fifo_cnt_r;
+  logic                    arrive;
+  logic                    out_free;
+  logic                    bypass;
   logic                    push;
   logic                    pop;
   logic                    out_valid_r;
   entry_t                  out_r;
   logic                    out_taken;
 
-  assign push      = i_smp_valid && !i_flush && (write || last);
+  assign arrive    = i_smp_valid && !i_flush && (write || last);
   assign out_taken = out_valid_r && (!out_r.we || i_pool_wready);
-  assign pop       = (fifo_cnt_r != '0) && (!out_valid_r || out_taken) && !i_flush;
+  assign out_free  = !out_valid_r || out_taken;
+  assign bypass    = arrive && (fifo_cnt_r == '0) && out_free;
+  assign push      = arrive && !bypass;
+  assign pop       = (fifo_cnt_r != '0) && out_free && !i_flush;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -199,7 +207,7 @@ module tba_prach_cap
       fifo_rd_r   <= fifo_rd_r + FIFO_W'(pop);
       fifo_wr_r   <= fifo_wr_r + FIFO_W'(push);
       fifo_cnt_r  <= fifo_cnt_r + (FIFO_W + 1)'(push) - (FIFO_W + 1)'(pop);
-      out_valid_r <= pop || (out_valid_r && !out_taken);
+      out_valid_r <= pop || bypass || (out_valid_r && !out_taken);
     end
   end
 
@@ -209,6 +217,8 @@ module tba_prach_cap
     end
     if (pop) begin
       out_r <= fifo_r[fifo_rd_r];
+    end else if (bypass) begin
+      out_r <= entry;
     end
   end
 
@@ -442,6 +452,8 @@ module tba_prach_cap
 
   c_wait :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pool_we && !i_pool_wready);
+  c_bypass_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) bypass && out_valid_r);
   c_refuse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (first_new && !first_admit) || (next_new && !next_admit));
   c_two_decisions :
