@@ -8,7 +8,8 @@ the specification's rule in stream samples. Which repetitions are admitted follo
 when a carrier's first stream asks for the first page of a repetition, the free entries of the
 testbench's PRACH queue less the entries promised to admitted repetitions that have not pushed
 their jobs must leave room for four jobs. Every captured sample must lie within the specified
-error bound of the model, every expected job must appear once, and the event counts must match.
+error bound of the model, every expected job must appear once, the last job of each stream must
+leave within the specified cycles of its last sequence beat, and the event counts must match.
 """
 import pathlib
 import sys
@@ -33,6 +34,7 @@ NCO_ERROR = 1.9 * 2.0 ** -16
 HALF_LENGTH = 5 + 10 + 4 * 49  # stream samples either side of a capture sample, formats 0 to 3
 GUARD = 400  # stream samples after a sequence end where the skip decision depends on latency
 FLUSH_GRACE = 2  # cycles after a flush or reset starts in which a job may still leave
+LAST_JOB_LATENCY = {0: 3600, 1: 3600, 2: 3600, 3: 3600, 4: 270}  # cycles after the last sequence beat
 MAX_MEAN = 0.06  # LSB, mean error over a run
 MAX_REPORTED = 20
 PREFETCH = 8  # 7.68 Msps samples from a first page request to the first capture event
@@ -325,6 +327,16 @@ def admit(cap, report, accepted):
     return refused
 
 
+def beat_edge(cap, j, stream):
+    """Edge at which the unit samples stream sample j of a stream.
+
+    The testbench drives stream s's beat 2 s edges after its round's first edge, and the unit
+    takes it at the next edge. A job is logged at the edge that takes it, so the difference of
+    two such edges counts the cycles between the beat and the job.
+    """
+    return cap.sample_edge[j] + 2 * stream + 1
+
+
 def main():
     rundir = pathlib.Path(sys.argv[1])
     cap = Capture(rundir / "prach_capture.txt")
@@ -366,6 +378,7 @@ def main():
 
     # JOBS
     lost = 0
+    latencies = {}  # (format, last repetition) -> cycles from the sequence's last beat to the job
     for edge, fields, data in cap.jobs:
         stream, is_lost, sfn, subframe, symbol, n_rb, shift = fields[:7]
         car = stream % 2
@@ -384,6 +397,16 @@ def main():
                         f"{' (refused)' if occ.admitted.get(symbol) is False else ''}")
             continue
         occ.seen.add(key)
+        last_j = occ.cp_j + CP[occ.format] + (symbol + 1) * SEQ_TS[occ.format] - 1
+        if last_j not in cap.sample_edge:
+            report.fail(f"job at edge {edge}: sample {last_j} of its last sequence beat is not logged")
+        else:
+            latency = edge - beat_edge(cap, last_j, stream)
+            latencies.setdefault((occ.format, symbol == REPS[occ.format] - 1), []).append(latency)
+            if symbol == REPS[occ.format] - 1 and latency > LAST_JOB_LATENCY[occ.format]:
+                report.fail(f"job at edge {edge}: stream {stream} format {occ.format} leaves "
+                            f"{latency} cycles after its last sequence beat, more than "
+                            f"{LAST_JOB_LATENCY[occ.format]}")
         if (sfn, subframe, n_rb, shift) != (occ.sfn, occ.subframe, occ.format, occ.shift):
             report.fail(f"job at edge {edge}: tag {sfn} {subframe} format {n_rb} shift {shift}, "
                         f"record {occ.sfn} {occ.subframe} {occ.format} {occ.shift}")
@@ -441,6 +464,10 @@ def main():
           f"{len(cap.jobs)} jobs ({lost} lost), {report.checked} samples checked, {sat_events} "
           f"saturated, worst error "
           f"{report.worst_error:.3f} LSB ({report.worst_ratio:.3f} of its bound)")
+    for (fmt, last_rep), values in sorted(latencies.items()):
+        print(f"  format {fmt} {'last' if last_rep else 'first'} repetition: jobs leave "
+              f"{min(values)} to {max(values)} cycles after the sequence's last beat "
+              f"({len(values)} jobs)")
     if report.count_stat:
         mean = report.sum_error / report.count_stat
         rms = np.sqrt(report.sum_square / report.count_stat)
