@@ -15,4 +15,5 @@ dv/unit/rxdma/tba_rxdma_binds.sv
 dv/rxtop/tba_rx_binds.sv
 dv/rxtop/tba_rx_pool_watch.sv
 dv/rxtop/tba_rx_tail_watch.sv
+dv/rxtop/tba_rx_prach_watch.sv
 dv/rxtop/tb_rx_top.sv
