@@ -6,15 +6,16 @@ module tba_rx_prach_watch
     input logic       i_clk,
     input logic       i_rst_n,
     input logic       i_flush,
+    input logic       i_lock,
     input rx_beat_t   i_beat,
-    input logic       i_accept,     // the capture unit takes the record below
+    input logic       i_accept,       // the capture unit takes the record below
     input prach_rec_t i_rec,
     input logic       i_push,
     input rx_job_t    i_push_job,
-    input logic       i_offer,      // the scheduler's output register holds a job
+    input logic       i_offer,        // the scheduler's output register holds a job
     input rx_job_t    i_offer_job,
     input logic       i_offer_ready,
-    input logic       i_port_idle,  // nothing in the scheduler's output register or symbol queue
+    input logic       i_port_idle,    // nothing in the scheduler's output register or symbol queue
     input logic       i_sym_push,
     input logic       i_sym_tail
 );
@@ -45,27 +46,27 @@ module tba_rx_prach_watch
 
   // STREAM STATE
   longint cycle = 0;
-  bit     counting[N_STREAM];
-  int     idx[N_STREAM];
-  int     format[N_STREAM];
-  int     cp_idx[N_STREAM];
-  bit     armed[N_STREAM];
-  bit     running[N_STREAM];
-  int     sample[N_STREAM];
-  longint last_beat[N_STREAM][2];
+  bit     counting  [N_STREAM];
+  int     idx       [N_STREAM];
+  int     format    [N_STREAM];
+  int     cp_idx    [N_STREAM];
+  bit     armed     [N_STREAM];
+  bit     running   [N_STREAM];
+  int     sample    [N_STREAM];
+  longint last_beat [N_STREAM] [2];
 
   // JOBS IN FLIGHT
   typedef struct {
     int     stream;
     int     rep;
     longint push;
-    bit     idle;  // port idle and no symbol job or tail from the push to the earliest offer
+    bit     idle;    // port idle and no symbol job or tail from the push to the earliest offer
   } pushed_t;
 
-  pushed_t pushed[$];
-  longint  push_lo[5][2];
-  longint  push_hi[5][2];
-  int      push_count[5][2];
+  pushed_t pushed          [$];
+  longint  push_lo         [5] [2];
+  longint  push_hi         [5] [2];
+  int      push_count      [5] [2];
   longint  offer_lo = 0;
   longint  offer_hi = 0;
   int      offer_count = 0;
@@ -93,14 +94,29 @@ module tba_rx_prach_watch
   endfunction
 
   always @(posedge i_clk) begin
-    if (i_rst_n !== 1'b1 || i_flush === 1'b1) begin
+    if (i_rst_n !== 1'b1 || i_flush === 1'b1 || i_lock === 1'b1) begin
       for (int s = 0; s < N_STREAM; s++) begin
         armed[s]   = 1'b0;
         running[s] = 1'b0;
-        if (i_rst_n !== 1'b1) counting[s] = 1'b0;
+        if (i_rst_n !== 1'b1 || i_lock === 1'b1) counting[s] = 1'b0;
       end
       pushed.delete();
-    end else begin
+    end
+
+    // Beats: the frame index runs through a flush, and a lock restarts it
+    if (i_rst_n === 1'b1 && i_beat.valid) begin
+      automatic int s = int'(i_beat.stream);
+      if (!i_beat.aligned) begin
+        counting[s] = 1'b0;
+      end else if (i_beat.sof) begin
+        counting[s] = 1'b1;
+        idx[s]      = 0;
+      end else if (counting[s]) begin
+        idx[s]++;
+      end
+    end
+
+    if (i_rst_n === 1'b1 && i_flush !== 1'b1) begin
       // Records
       if (i_accept) begin
         for (int a = 0; a < N_ANT; a++) begin
@@ -114,17 +130,9 @@ module tba_rx_prach_watch
         end
       end
 
-      // Beats
+      // Occasion samples
       if (i_beat.valid) begin
         automatic int s = int'(i_beat.stream);
-        if (!i_beat.aligned) begin
-          counting[s] = 1'b0;
-        end else if (i_beat.sof) begin
-          counting[s] = 1'b1;
-          idx[s]      = 0;
-        end else if (counting[s]) begin
-          idx[s]++;
-        end
         if (counting[s] && armed[s] && idx[s] == cp_idx[s]) begin
           armed[s]   = 1'b0;
           running[s] = 1'b1;
@@ -147,15 +155,24 @@ module tba_rx_prach_watch
         automatic bit last_rep;
         automatic longint latency;
         if (r > 1 || last_beat[s][r] == NONE) begin
-          error($sformatf("cycle %0d: stream %0d repetition %0d pushed before its last sequence beat",
-                          cycle, s, r));
+          error($sformatf(
+                "cycle %0d: stream %0d repetition %0d pushed before its last sequence beat",
+                cycle,
+                s,
+                r
+                ));
         end else begin
           last_rep = (r == reps_of(format[s]) - 1);
           latency  = cycle - last_beat[s][r];
           note_push(format[s], last_rep, latency);
           if (last_rep && latency > ((format[s] == 4) ? LAST_SHORT : LAST_LONG)) begin
-            error($sformatf("cycle %0d: stream %0d format %0d job pushed %0d cycles after its last sequence beat",
-                            cycle, s, format[s], latency));
+            error($sformatf(
+                  "cycle %0d: stream %0d format %0d job pushed %0d cycles after its last sequence beat",
+                  cycle,
+                  s,
+                  format[s],
+                  latency
+                  ));
           end
           if (last_rep) running[s] = 1'b0;
         end
@@ -177,12 +194,15 @@ module tba_rx_prach_watch
           end
         end
         if (found == NONE) begin
-          error($sformatf("cycle %0d: PRACH job of stream %0d offered without a push", cycle,
-                          i_offer_job.stream));
+          error(
+              $sformatf(
+              "cycle %0d: PRACH job of stream %0d offered without a push", cycle, i_offer_job.stream
+              ));
         end else begin
           automatic longint delay = cycle - pushed[found].push;
           if (delay < OFFER_MIN) begin
-            error($sformatf("cycle %0d: PRACH job offered %0d cycles after its push", cycle, delay));
+            error($sformatf("cycle %0d: PRACH job offered %0d cycles after its push", cycle, delay
+                  ));
           end
           if (offer_count == 0 || delay < offer_lo) offer_lo = delay;
           if (offer_count == 0 || delay > offer_hi) offer_hi = delay;
@@ -204,15 +224,17 @@ module tba_rx_prach_watch
     for (int f = 0; f < 5; f++) begin
       for (int last_rep = 0; last_rep < 2; last_rep++) begin
         if (push_count[f][last_rep] > 0) begin
-          $display("PRACH watch: format %0d %s repetition, %0d jobs pushed %0d to %0d cycles after the last sequence beat",
-                   f, last_rep ? "last" : "first", push_count[f][last_rep], push_lo[f][last_rep],
-                   push_hi[f][last_rep]);
+          $display(
+              "PRACH watch: format %0d %s repetition, %0d jobs pushed %0d to %0d cycles after the last sequence beat",
+              f, last_rep ? "last" : "first", push_count[f][last_rep], push_lo[f][last_rep],
+              push_hi[f][last_rep]);
         end
       end
     end
     if (offer_count > 0) begin
-      $display("PRACH watch: %0d PRACH jobs offered %0d to %0d cycles after their push, %0d of them with the port idle: %0d to %0d",
-               offer_count, offer_lo, offer_hi, idle_count, idle_lo, idle_hi);
+      $display(
+          "PRACH watch: %0d PRACH jobs offered %0d to %0d cycles after their push, %0d of them with the port idle: %0d to %0d",
+          offer_count, offer_lo, offer_hi, idle_count, idle_lo, idle_hi);
     end
   end
 endmodule
@@ -221,6 +243,7 @@ bind tba_rx_top tba_rx_prach_watch u_prach_watch (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_flush      (flushing),
+    .i_lock       (lock),
     .i_beat       (ddc_beat),
     .i_accept     (u_prach.accept),
     .i_rec        (u_prach.occ_r),
