@@ -290,7 +290,7 @@ synthesis.
 =============  =======  ======  ==========  ========  =======  ========  =======  ===========
 Unit           Cells    Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Equivalence
 =============  =======  ======  ==========  ========  =======  ========  =======  ===========
-tba_prach      130,282  0       53,105      +126.35   +37.41   +517.95   +11.78   equal
+tba_prach      130,850  0       53,217      +160.20   +33.32   +511.81   +12.89   equal
 tba_ddc        46,261   0       18,628      +90.41    +43.39   +780.12   +11.62   equal
 tba_rxfft      46,156   12      29,963      +116.12   +43.61   +486.34   +10.17   equal
 tba_rxdma      31,343   0       12,207      +226.24   +44.53   +592.41   +13.71   equal
@@ -306,7 +306,13 @@ tba_prach_occ  806      0       241         +686.90   +21.76   +737.81   +20.00 
 
 All twelve pass. Every unit finished with no router violation and with wires
 on every signal net, and no slack is negative at either corner. The units
-hold 326,072 cells and 125 macros in 237,752 um2 of core.
+hold 326,640 cells and 125 macros in 237,864 um2 of core.
+
+``tba_prach`` was laid out again after its capture took the decimator and
+format 4 outputs without a register between and gained a pass around its
+empty write queue. Synthesis counts 568 more cells than before, its estimate
+leaves 17 ps at WC on the mixer's product (a path the change did not touch),
+and the routed unit is the row above.
 
 The corner report now also counts the data ports that lack a minimum or a
 maximum delay in the constraints of the final timing, and the layout check
@@ -335,7 +341,7 @@ Wall times, on a shared and loaded machine with two threads per job:
 =============  ===============  =================
 Unit           Layout (s)       Equivalence (s)
 =============  ===============  =================
-tba_prach      261              260
+tba_prach      236              108
 tba_ddc        123              105
 tba_rxfft      133              72
 tba_rxdma      127              29

@@ -284,7 +284,9 @@ Pool writes
 ~~~~~~~~~~~
 
 Writes leave through a two-entry queue and an output register, and a write
-on ``o_pool_*`` waits, unchanged, until ``i_pool_wready`` is high. The window
+on ``o_pool_*`` waits, unchanged, until ``i_pool_wready`` is high. A write
+that finds the queue empty and the output register free or being taken goes
+straight to the output register. The window
 unit has priority on the port and writes in at most one cycle of two. Format
 4 samples arrive at most one every second cycle (all eight streams give at
 most 8 x 7.68 Msps) and decimator outputs at most one every 34 cycles (at
