@@ -138,10 +138,35 @@ neither (the specification gives no latest cycle for that start, so the 8
 cycles are the testbench's own bound), or if no tail alone holds a ready job from the sample the run aims
 at (below 8, 88 to 175, or 256 and above). ``prach_tail_before`` fails
 unless a PRACH job starts in the sample before a tail. With RX_PRACH_HOLD
-set to 0, 1, 100 or 258 samples ``prach_tail_first`` fails, and with 265 or
-270 ``prach_tail_before`` fails. Holds of 259 to 263 samples were not tried,
-and the jobs of ``prach_tail_first`` leave so close to sample 5 of the tail
-that these may pass.
+set to 100, 258 or 259 samples ``prach_tail_first`` fails, and with 265 or
+270 ``prach_tail_before`` fails, on the current capture unit. Holds of 260
+to 263 samples pass both runs, because the first format 4 jobs of
+``prach_tail_first`` leave at sample 4 of the tail. Holds of 0 and 1 sample
+failed ``prach_tail_first`` before the capture unit was made two cycles
+faster, and were not tried again.
+
+A second monitor, bound into ``tba_rx_top``, times every PRACH job in every
+``tb_rx_top`` run. It counts each stream's frame index from its ``sof`` beats
+and the occasion from the record the capture unit takes, and notes the beat
+of each repetition's last sequence sample at the unit's input. A run fails if
+a stream's last job is pushed more than 3,600 cycles after that beat (270
+for format 4), or if a PRACH job is offered at the FFT port less than 3
+cycles after its push. At the end it prints the spread of both, and of the
+offers of jobs that found the output register and the symbol queue empty,
+no symbol push and no tail. ``tb_prach`` checks the same push bound at the
+unit's ports in every run. Both simulators gave the same figures
+(``pool_worst`` runs in Verilator only):
+
+======================  ======  ==============  =========================
+Run                     Format  Push (cycles)   Offer, port idle (cycles)
+======================  ======  ==============  =========================
+``tb_prach``, all runs  0 to 3  3,131 to 3,356  no scheduler
+``tb_prach``, all runs  4       269 to 270      no scheduler
+``tb_rx_top:prach0``    0       3,132 to 3,356  3 (4 jobs)
+``tb_rx_top:prach4``    4       269             none idle
+``pool_worst``          2       3,132 to 3,356  none idle
+``prach_tail_before``   4       269             3 (2 jobs)
+======================  ======  ==============  =========================
 
 Units
 -----
