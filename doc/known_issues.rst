@@ -71,17 +71,18 @@ reason.
        about 1,105,400 bits, over its budget, and the storage that other
        receive units could give back without a change of behaviour is about
        2,600 bits. Every other row of the pool table leaves 4 or more pages.
-   * - PRACH job push seen only through its start
-     - The ``prach_tail`` runs cannot see a PRACH job's push, which is not a
-       port, and take a job as ready from the latest push the specification
-       allows (3,600 cycles after the stream's last sequence beat, 270 for
-       format 4). With the tail shortened to 100 samples in a copy of the RTL,
-       a format 4 job reached the FFT port 275 cycles after that beat.
-       Symbol jobs start 3 cycles after their push, so either the PRACH job
-       left the capture unit 2 cycles later than the specification allows or
-       the scheduler starts PRACH jobs later than symbol jobs. The
-       specification gives only the earliest start of a pushed job, and the
-       ports the test may read cannot tell the two apart.
+   * - PRACH format 4 job push at its limit
+     - A format 4 job left the capture unit 271 cycles after its stream's
+       last sequence beat, or 272 when the window unit held the pool port,
+       where the specification allows 270. The 275 cycles seen at the FFT
+       port were that push and the scheduler's 3 cycles, which PRACH and
+       symbol jobs share. The capture now takes its samples straight from
+       the decimator's and the format 4 path's registers, and a write that
+       finds the queue empty goes straight to the output register, so a
+       format 4 job leaves after 269 cycles, or 270 with the port held, with
+       no margin left. Formats 0 to 3 leave at most 3,356 cycles after the
+       beat. A monitor in ``tb_rx_top`` and the ``tb_prach`` check now read
+       the push itself.
    * - Frame-long sub-cases that run in the release list only
      - Each block's landing list keeps at most three runs of a frame or
        more. The downlink's single-change frame-long runs are gathered into
