@@ -18,5 +18,6 @@ dv/top/tba_tb_if.sv
 dv/rxtop/tba_rx_tb_if.sv
 dv/rxtop/tba_rx_axi_sva.sv
 dv/rxtop/tba_rx_watch_pkg.sv
+dv/rxtop/tba_rx_tail_pkg.sv
 dv/rxtop/tba_rx_env_pkg.sv
 dv/rxtop/tb_rx_top.sv
