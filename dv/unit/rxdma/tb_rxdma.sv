@@ -1581,6 +1581,73 @@ module tb_rxdma;
     if (n_hdr_err != 20) fail($sformatf("%0d header errors", n_hdr_err));
   endtask
 
+  // A flush raised 1 to 16 cycles after the first block of a slot is taken,
+  // before any beat of it can close a burst, and held until the write master
+  // is idle. The slot is abandoned with no data burst and no header, its
+  // other blocks offered during the flush are dropped, and the next slot of
+  // the ring goes to the same PROD.
+  task automatic test_flush_start();
+    job_c js_a[4];
+    job_c js_b[4];
+    src_direct = 1'b1;
+    car_rb = '{100, 100};
+    car_comp = '{1'b0, 1'b0};
+    lost_pct = 0;
+    default_cfg();
+    start_rings(4'b0001);
+    for (int delay = 1; delay <= 16; delay++) begin
+      string where = $sformatf("flush %0d cycles after the first block", delay);
+      int    prod_before;
+      int    pub_before;
+      int    aw_before;
+      int    ab = n_abandon;
+
+      wait_idle();
+      consume(0, int'(ring_cfg[0].slots));
+      @(negedge clk);
+      prod_before = prod_m[0];
+      pub_before  = n_pub_ring[0];
+      aw_before   = n_aw_ring[0];
+      make_slot_jobs(0, js_a);
+      make_slot_jobs(0, js_b);
+      blk_seen_id = -1;
+
+      fork
+        direct_block(js_a[0], 1'b0);
+        begin
+          do @(negedge clk); while (blk_seen_id != js_a[0].id);
+          repeat (delay - 1) @(negedge clk);
+          flush = 1'b1;
+          apply_flush();
+        end
+      join
+      if (n_abandon != ab + 1) fail($sformatf("%s: no slot open at the flush", where));
+      for (int a = 1; a < 4; a++) direct_block(js_a[a], 1'b0);
+      for (int a = 1; a < 4; a++)
+        if (!js_a[a].discard) fail($sformatf("%s: antenna %0d kept in the flush", where, a));
+      wait_idle();
+      flush   = 1'b0;
+      flush_m = 1'b0;
+      abandoned.delete();
+      if (n_aw_ring[0] != aw_before)
+        fail($sformatf("%s: %0d bursts written for the cut slot", where, n_aw_ring[0] - aw_before));
+      if (n_pub_ring[0] != pub_before) fail($sformatf("%s: cut slot published", where));
+      if (int'(ring_prod[0]) != prod_before)
+        fail($sformatf("%s: PROD %0d, expected %0d", where, ring_prod[0], prod_before));
+
+      // a whole slot after the flush
+      for (int a = 0; a < 4; a++) direct_block(js_b[a], 1'b0);
+      wait_idle();
+      if (js_b[0].slot == null || !js_b[0].slot.accepted || js_b[0].slot.idx != prod_before)
+        fail($sformatf("%s: next slot not written at index %0d", where, prod_before));
+      if (n_pub_ring[0] != pub_before + 1)
+        fail($sformatf("%s: %0d slots published after the flush", where, n_pub_ring[0] - pub_before));
+      check_counts(where);
+    end
+    @(negedge clk);
+    src_direct = 1'b0;
+  endtask
+
   // WATCHDOG
   initial begin
     longint limit;
@@ -1648,6 +1715,7 @@ module tb_rxdma;
       "reset": test_reset();
       "wrap": test_wrap();
       "err_run_race": test_err_run_race();
+      "flush_start": test_flush_start();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
