@@ -62,6 +62,7 @@ def main():
     records = []
     stops = []  # (from, to) edges of flushes and resets: no record, count lost
     flush_from = None
+    missing_sof = []  # edges of frame starts sent without sof
     test = ""
     ts_per_sf = 30720
     end = 0
@@ -85,6 +86,8 @@ def main():
         elif kind in ("G", "r"):
             stops.append((flush_from, numbers[0]))
             flush_from = None
+        elif kind == "M":
+            missing_sof.append(numbers[0])
         elif kind == "X":
             end = numbers[0]
         else:
@@ -126,6 +129,17 @@ def main():
              f"format {r[5]} sequence at {r[10]}")
     if len(missing) > 5 or len(extra) > 5:
         fail(f"{len(missing)} records missing and {len(extra)} not expected in all")
+
+    if test == "nosof":
+        # The frame after a missing frame start must be empty, and the count
+        # must resume at the next frame start
+        if not missing_sof:
+            fail("no frame start was left out")
+        for edge in missing_sof:
+            if not any(sof > edge for sof, _ in sofs):
+                fail(f"no frame start after the one left out at cycle {edge}")
+            elif not any(r[0] > edge + frame_cycles for r in expected):
+                fail(f"no record expected after the frame left out at cycle {edge}")
 
     formats = sorted({r[5] for r in expected})
     print(f"{test}: {len(sofs)} frame starts, {len(expected)} records expected, {len(got)} issued,"

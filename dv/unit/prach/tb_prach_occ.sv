@@ -55,6 +55,7 @@ module tb_prach_occ;
   int              frames = 0;
   bit              release_req = 1'b0;
   bit              tick_at_release = 1'b0;
+  bit              skip_sof = 1'b0;  // the next frame start goes out without sof
 
   function automatic void log_bank(rx_cfg_t bank);
     if (fd == 0) return;
@@ -84,8 +85,12 @@ module tb_prach_occ;
         next.slot    = 1'b1;
         next.aligned = aligned_now;
         next.idx     = ADC_IDX_W'(idx_next);
-        next.sof     = aligned_now && idx_next == 0;
+        next.sof     = aligned_now && idx_next == 0 && !skip_sof;
         tick <= next;
+        if (aligned_now && idx_next == 0 && skip_sof) begin
+          skip_sof = 1'b0;
+          if (fd != 0) $fdisplay(fd, "M %0d", edge_now());
+        end
         if (next.sof) begin
           if (!first_frame) sfn_next = sfn_next + 10'd1;
           first_frame = 1'b0;
@@ -274,6 +279,19 @@ module tb_prach_occ;
         while (release_req) @(posedge clk);
         wait_frames(1);
         while (idx_next != 122880 + 1) @(posedge clk);
+      end
+      "nosof": begin
+        // A frame with no frame start after it: the count stops at its end,
+        // the next frame gives no record, and the count resumes at the frame
+        // start after that
+        bank = bank_of("UUUUUUUUUU", 0, 1, 100, 0, 0, 'h3FF, 1, 100, 1, 0, 'h3FF);
+        cfg <= bank;
+        log_bank(bank);
+        do_lock(100, 1021);
+        wait_frames(1);
+        skip_sof = 1'b1;
+        wait_frames(1);
+        while (idx_next != 2 * 122880 + 10) @(posedge clk);
       end
       default: $fatal(1, "RESULT: FAIL (unknown test %s)", test_name);
     endcase
