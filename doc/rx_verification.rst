@@ -289,13 +289,32 @@ instance) fall into these groups:
   flush arms, the spare page and drop of the window pages, and the negative
   saturation of the FFT and an NCO quadrant arm, which ``tb_rxfft`` misses
   and the top level reaches.
-- Points no run reaches (14 points): a flush in the intake's ``IN_ADDR``
-  and ``IN_LEN`` states (``tba_rxdma_in``), the drop arm of the packer's
-  FIFO ``u_fifo`` (``tba_rxpack_fifo``), a frame that ends with no next
-  frame start while the occasion counter runs (``tba_prach_occ``), the
-  ``start_new`` arm of the window decision (``tba_rxwin``) and the ``i_sop``
-  arm of the writer's ``last_id_r`` update (``tba_fft_writer``). No run is
-  written for them yet, and whether each can happen is not shown here.
+- Points that the runs above did not reach (14 points). Each is described
+  below, and the counts above were taken before the runs named here were
+  added.
+
+  - A flush while the intake is in ``IN_ADDR`` or ``IN_LEN``
+    (``tba_rxdma_in``). The write master's flush rule sets no limit on the
+    cycle in which a flush rises (Bin packer and write master, Flush and
+    reset), and ``tb_rxdma:flush_start`` in the landing list reaches both by
+    raising the flush 1 to 16 cycles after the first block of a slot is
+    taken.
+  - A frame that ends with no next frame start while the occasion counter
+    runs (``tba_prach_occ``). The count stops there and resumes at the next
+    ``sof`` (PRACH extraction, Occasion records). ``tb_prach_occ:nosof``
+    reaches it, and since it needs two frames it stands in the release
+    list.
+  - The drop arm of the packer's FIFO ``u_fifo`` (``tba_rxpack_fifo``). The
+    packer ties the FIFO's drop input low, and only the write master's write
+    buffer drops, so no stimulus reaches it.
+  - The ``i_sop`` arm of the writer's ``last_id_r`` update
+    (``tba_fft_writer``). The update is made at the last position of a job,
+    and a sample with ``i_sop`` is position 0, so the arm is never taken.
+  - The ``start_new`` arm of the window decision (``tba_rxwin``), a window
+    start whose record was never decided. A record must reach the window
+    unit at least 17 samples before its window starts, and an assertion
+    flags a window that starts before its record was decided (Receive pool,
+    windows and job queue, Window unit), so no legal stimulus reaches it.
 
 Write master proof
 ------------------

@@ -267,6 +267,9 @@ errors             data errors, header errors on both rings, ERROR with PROD
 stop               stop during a slot: STOPPING, the slot publishes, STOPPED
 flush              flush inside a block, in the cycle of a burst's last beat, and
                    right after a slot's last block while its header is pending
+flush_start        flush 1 to 16 cycles after the first block of a slot is taken,
+                   held until idle: no burst or header of the slot, its other
+                   blocks dropped, the next slot at the same PROD
 reset              reset with bursts in flight, a job into the packer and a
                    block into the write master in the first cycle after reset
 wrap               1,100 slots in a ring of 1,024, PROD wrap
