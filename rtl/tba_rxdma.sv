@@ -331,6 +331,11 @@ module tba_rxdma
   assert property (@(posedge i_clk) !i_rst_n |-> !o_blk_ready && !o_beat_ready && !o_axi_awvalid &&
                    !o_axi_wvalid)
   else $error("tba_rxdma: transfer offered in reset");
+
+  // A flush dropped while work is still owed can leave o_busy high for good
+  a_flush_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_flush && o_busy) |=> i_flush)
+  else $error("tba_rxdma: flush dropped while the master is busy");
 `endif
 
 endmodule
