@@ -216,6 +216,13 @@ a block, a slot, a buffered beat or a burst is outstanding, so the flush ends
 with nothing in flight. After a flush each ring expects a first block again,
 and a later block without an open slot is dropped.
 
+``i_flush`` must stay high until ``o_busy`` is low. The block's flush does
+so, since it lasts at least 1,024 cycles and ends only when every unit is
+idle. A one-cycle flush in the cycle after a slot's first block is taken
+leaves ``o_busy`` high with nothing in flight (seen in a probe of
+``tb_rxdma``). The assertion ``a_flush_held`` checks the rule in every
+simulation.
+
 Reset clears every control register. Every ready and valid output is gated
 with ``i_rst_n``, so none is high in a reset cycle. The packer's job input
 and the write master's block input leave reset ready, so a transfer in the
