@@ -28,6 +28,8 @@ class tba_rx_adc_driver;
         longint k = (c - tcase.adc_first) / 4;
         bit [127:0] w = (k < tcase.adc.size()) ? tcase.adc[k] : '0;
         bit skip = tcase.skip.exists(int'(k));
+        if (k >= tcase.adc.size() && tcase.adc_period > 0)
+          w = tcase.adc[tcase.adc.size() - tcase.adc_period + (k - tcase.adc.size()) % tcase.adc_period];
         vif.valid <= !skip;
         vif.iq <= w;
         if (skip) n_skipped++;

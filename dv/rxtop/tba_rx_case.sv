@@ -29,6 +29,7 @@ class tba_rx_case;
   longint adc_first = -1;
   int     adc_phase = -1;
   int     adc_lines;
+  int     adc_period;  // lines past the file repeat its last adc_period lines
   longint latency_margin = 60000;
   longint prach_margin = 120000;
   longint pulses[$];
@@ -59,6 +60,8 @@ class tba_rx_case;
     if (run_cycles < 0 || adc_first < 0) error("tb.txt gives no run_cycles or adc_first_cycle");
     if (pulses.size() == 0) error("tb.txt gives no pulse");
     if (adc_lines != adc.size()) error($sformatf("adc.hex has %0d lines, tb.txt says %0d", adc.size(), adc_lines));
+    if (adc_period < 0 || adc_period > adc.size())
+      error($sformatf("adc_period %0d outside 0 to the %0d lines of adc.hex", adc_period, adc.size()));
     $display("[case] %s: %0d ADC lines from cycle %0d, %0d pulses, %0d register writes, %0d skips, %0d extras, run to %0d",
              dir, adc.size(), adc_first, pulses.size(), regs.size(), skip.num(), extra_line.size(), run_cycles);
     return n_errors == 0;
@@ -89,6 +92,7 @@ class tba_rx_case;
         "adc_first_cycle": adc_first = v[0];
         "adc_phase": adc_phase = int'(v[0]);
         "adc_lines": adc_lines = int'(v[0]);
+        "adc_period": adc_period = int'(v[0]);
         "latency_margin": latency_margin = v[0];
         "prach_margin": prach_margin = v[0];
         "pulse": pulses.push_back(v[0]);
