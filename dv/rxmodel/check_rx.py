@@ -212,6 +212,7 @@ class Checker:
         self.published = set()
         self.prach_published = set()
         self.sat_seen = 0
+        self.references = {}
 
     def fail(self, text):
         self.failures.append(text)
@@ -357,8 +358,7 @@ class Checker:
             return
         if any(block[size:]):
             self.fail("%s: padding not zero" % where)
-        ref = self.model.prach_bins(rep, ant)
-        bound = np.repeat(rb.prach_bound(self.model, rep, ant, ref), 2)
+        ref, bound = self.prach_reference(rep, ant)
         values = rm.unpack_prach_block(block, ref.size)
         dut = values[0::2] + 1j * values[1::2]
         model = rm.interleave(ref)
@@ -387,6 +387,29 @@ class Checker:
             else:
                 self.fail("%s: preamble root %d peak at step %d (%.1f dB over the mean), sent delay"
                           " at step %.2f" % (where, rep["root"], peak, ratio_db, want))
+
+    # MODEL OUTPUT
+    # Each symbol or repetition is modelled once, a later frame of a
+    # frame-periodic case as its twin in frame 1.
+
+    def reference(self, symbol, ant):
+        """(FFT stage peak, bins, per-value bound) of a symbol on an antenna."""
+        twin = rm.periodic_item(self.case, symbol)
+        key = ("sym",) + symbol_key(twin) + (ant,)
+        if key not in self.references:
+            peak = fr.symbol_peak(self.model, twin, ant)
+            ref = self.model.bins(twin, ant)
+            bound = np.repeat(rb.bin_bound(self.model, twin, ant, ref), 2)
+            self.references[key] = (peak, ref, bound)
+        return self.references[key]
+
+    def prach_reference(self, rep, ant):
+        twin = rm.periodic_item(self.case, rep)
+        key = ("prach",) + prach_key(twin) + (ant,)
+        if key not in self.references:
+            ref = self.model.prach_bins(twin, ant)
+            self.references[key] = (ref, np.repeat(rb.prach_bound(self.model, twin, ant, ref), 2))
+        return self.references[key]
 
     def missing(self, symbol):
         if symbol["required"] and symbol_key(symbol) not in self.dump.drops:
@@ -431,12 +454,10 @@ class Checker:
             return
         if any(block[size:]):
             self.fail("%s: padding not zero" % where)
-        peak = fr.symbol_peak(self.model, symbol, ant)
+        peak, ref, bound = self.reference(symbol, ant)
         if fr.verdict(peak):
             self.saturated_job(where, status, peak)
             return
-        ref = self.model.bins(symbol, ant)
-        bound = np.repeat(rb.bin_bound(self.model, symbol, ant, ref), 2)
         if symbol["comp"]:
             dut, excess, sat = self.compressed(where, block, ref, bound)
         else:
@@ -515,17 +536,24 @@ class Checker:
                     self.fail("%s %s %s: the slot was published" % (
                         kind, " ".join(str(k) for k in key), reason))
 
+    def expected_count(self, index):
+        """(low, high) of a counter at the end of the run, or None where it is open."""
+        if index in self.dump.expect:
+            return self.dump.expect[index]
+        name = rm.COUNTERS[index]
+        if name in self.case.expect_counters:
+            return self.case.expect_counters[name], self.case.expect_counters[name]
+        return None
+
     def counters(self):
         if not self.dump.counters:
             return
         for index, name in enumerate(rm.COUNTERS):
             got = self.dump.counters[index]
-            if index in self.dump.expect:
-                low, high = self.dump.expect[index]
-            elif name in self.case.expect_counters:
-                low = high = self.case.expect_counters[name]
-            else:
+            expected = self.expected_count(index)
+            if expected is None:
                 continue
+            low, high = expected
             if not low <= got <= high:
                 want = "%d" % low if low == high else "%d to %d" % (low, high)
                 self.fail("counter %s: %d, expected %s" % (name, got, want))
@@ -629,6 +657,18 @@ def report(checker):
                 tally.detected, tally.worst_peak_db))
     print("%d slots, %d antenna blocks and %d PRACH blocks checked"
           % (len(checker.dump.slots), checker.checked, checker.prach_checked))
+    if checker.dump.counters:
+        words = []
+        for index, name in enumerate(rm.COUNTERS):
+            expected = checker.expected_count(index)
+            if expected is None:
+                want = "open"
+            elif expected[0] == expected[1]:
+                want = "%d" % expected[0]
+            else:
+                want = "%d to %d" % expected
+            words.append("%s %d (%s)" % (name, checker.dump.counters[index], want))
+        print("counters: %s" % ", ".join(words))
     for text in checker.failures[:MAX_LISTED]:
         print("FAIL: %s" % text)
     if len(checker.failures) > MAX_LISTED:
@@ -643,7 +683,7 @@ def check(rundir):
         raise rm.RxError("adc.hex has %d lines, case.json says %d" % (adc.shape[0], case.adc_lines))
     skips, _ = rm.read_cadence(os.path.join(rundir, "cadence.txt"))
     dump = parse_slots(os.path.join(rundir, "slots.txt"))
-    model = rm.RxModel(case, adc, skips)
+    model = rm.RxModel(case, rm.driven_adc(case, adc, skips), skips)
     checker = Checker(case, model, dump)
     checker.run()
     return checker

@@ -813,3 +813,65 @@ def pack_block(values, n_rb, comp):
         rb = values[24 * r:24 * r + 24]
         out += pack_rb_comp(*compress_rb(rb)) if comp else pack_rb_iq(rb)
     return bytes(out) + bytes(padded(len(out)) - len(out))
+
+
+# FRAME-PERIODIC CASES
+# A case with adc_period drives the lines of adc.hex, then its last
+# adc_period lines over and over. When that period is a frame and the lock
+# has one bank, every frame from frame 1 on sees the same samples, so each
+# symbol or repetition of those frames is modelled once, in frame 1.
+
+PERIODIC_TAIL = FRAME_ADC // 2  # lines past frame 1 for window and filter tails
+
+
+def is_periodic(case):
+    return case.data.get("adc_period", 0) > 0
+
+
+def driven_lines(case):
+    """ADC lines the testbench drives from adc_first_cycle to the run end."""
+    return -(-(case.run_cycles - case.adc_first_cycle) // CYC_PER_ADC)
+
+
+def check_periodic(case, skips=()):
+    """Conditions under which frames 1 on repeat frame 1 exactly."""
+    period = case.data["adc_period"]
+    if period != FRAME_ADC:
+        raise RxError("adc_period %d, only a frame (%d lines) is modelled" % (period, FRAME_ADC))
+    if len(case.locks) != 1 or case.data.get("resets"):
+        raise RxError("a frame-periodic case has one lock and no reset")
+    lock = case.locks[0]
+    if len(lock["banks"]) != 1:
+        raise RxError("a frame-periodic case has one bank")
+    if case.adc_lines > case.lock_line(0) + 2 * FRAME_ADC - PERIODIC_TAIL:
+        raise RxError("adc.hex is too long for its period to start before frame 1")
+    if len(skips):
+        raise RxError("a frame-periodic case has no withheld valid")
+    bank = lock["banks"][0]
+    for car in range(N_CAR):
+        if FRAME_ADC * bank["nco_freq"][car] % PHASE_MOD:
+            raise RxError("carrier %d: NCO word 0x%08X does not return to its phase after a"
+                          " frame" % (car, bank["nco_freq"][car]))
+        if bank.get("prach_even", [0, 0])[car]:
+            raise RxError("carrier %d: PRACH on even frames only is not frame-periodic" % car)
+
+
+def driven_adc(case, adc, skips=()):
+    """The samples driven from adc.hex as far as the model needs them: all of
+    a plain case, up to half a frame past frame 1 of a frame-periodic one."""
+    if not is_periodic(case):
+        return adc
+    check_periodic(case, skips)
+    period = case.data["adc_period"]
+    size = adc.shape[0]
+    count = min(driven_lines(case), case.lock_line(0) + 2 * FRAME_ADC + PERIODIC_TAIL)
+    k = np.arange(count)
+    return adc[np.where(k < size, k, size - period + (k - size) % np.int64(period))]
+
+
+def periodic_item(case, item):
+    """The symbol or repetition the model computes for `item`: itself, or its
+    twin in frame 1 for a later frame of a frame-periodic case."""
+    if not is_periodic(case) or item["frame"] <= 1:
+        return item
+    return dict(item, frame=1)
