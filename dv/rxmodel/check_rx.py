@@ -16,6 +16,7 @@ SLOT_FIELDS = 3 + rm.HDR_WORDS + rm.N_ANT
 MAX_LISTED = 40
 DROP_REASONS = ("ring_full", "slot_size", "stopped", "flush", "reset", "header_err", "refused")
 REFUSED_OVERRUNS = 4  # one per antenna of the carrier
+NO_DROP_COUNTERS = ("overrun", "ring_full", "slot_size", "bus_err")  # 0 in a frame-periodic case
 EVT_OVERRUN = rm.COUNTERS.index("overrun")
 EVT_BUS_ERR = rm.COUNTERS.index("bus_err")
 
@@ -207,8 +208,9 @@ class Checker:
                               for c in range(rm.N_CAR) for a in range(rm.N_ANT)}
         self.checked = 0
         self.prach_checked = 0
-        self.lost_ok = dump.expect.get(EVT_OVERRUN, (0, 0))[1] > 0
-        self.bus_ok = dump.expect.get(EVT_BUS_ERR, (0, 0))[1] > 0
+        drops_ok = not rm.is_periodic(case)
+        self.lost_ok = drops_ok and dump.expect.get(EVT_OVERRUN, (0, 0))[1] > 0
+        self.bus_ok = drops_ok and dump.expect.get(EVT_BUS_ERR, (0, 0))[1] > 0
         self.published = set()
         self.prach_published = set()
         self.sat_seen = 0
@@ -528,7 +530,10 @@ class Checker:
                  self.prach_published, "PDROP")):
             known = {key_of(s) for s in expected}
             for key, reason in sorted(drops.items()):
-                if key not in known:
+                if rm.is_periodic(self.case):
+                    self.fail("%s %s %s: a frame-periodic case allows no drop"
+                              % (kind, " ".join(str(k) for k in key), reason))
+                elif key not in known:
                     self.fail("%s %s %s: no such expected %s" % (
                         kind, " ".join(str(k) for k in key), reason,
                         "symbol" if kind == "DROP" else "PRACH repetition"))
@@ -538,6 +543,8 @@ class Checker:
 
     def expected_count(self, index):
         """(low, high) of a counter at the end of the run, or None where it is open."""
+        if rm.is_periodic(self.case) and rm.COUNTERS[index] in NO_DROP_COUNTERS:
+            return 0, 0
         if index in self.dump.expect:
             return self.dump.expect[index]
         name = rm.COUNTERS[index]
