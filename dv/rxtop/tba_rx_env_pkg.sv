@@ -13,5 +13,6 @@ package tba_rx_env_pkg;
   `include "tba_rx_env.sv"
   `include "tba_rx_tests_prach.sv"
   `include "tba_rx_tests_pool.sv"
+  `include "tba_rx_tests_rel.sv"
   `include "tba_rx_tests.sv"
 endpackage

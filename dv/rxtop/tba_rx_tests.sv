@@ -174,6 +174,7 @@ class tba_rx_tests;
     s0 = first_s0();
     configure();
     tba_rx_prach_tests::hook(env, name, s0);
+    tba_rx_rel_tests::hook(env, name, s0);
     watchdog_at = env.tcase.run_cycles + 400_000;
     env.start();
     fork
