@@ -41,6 +41,9 @@ root and cyclic shift on every antenna of its carrier, delayed by a whole
 number of Ts inside the cyclic-shift window and turned by a random phase
 per antenna, a few dB below the data power of six RBs. PRACH draws use a
 generator of their own, so the other test names keep their cases.
+
+frames=F makes a frame-periodic case of F frames: one frame of samples that
+the testbench repeats, with the settings drawn as for the test name.
 """
 
 import os
@@ -77,6 +80,7 @@ SECOND_LOCK_KEYS = ("n_rb0", "n_rb1", "comp0", "comp1", "en0", "en1", "cp_mask0"
 KEYS.update({key + "_2": int for key in SECOND_LOCK_KEYS})
 KEYS.update({"%s%d_2" % (key, car): int for key in PRACH_CAR_KEYS for car in range(2)})
 KEYS["relock_after_prach"] = int
+KEYS["frames"] = int
 IGNORED_KEYS = ("test",)
 
 CHANNEL_MHZ = {6: 1.4, 15: 3.0, 25: 5.0, 50: 10.0, 75: 15.0, 100: 20.0}
@@ -972,6 +976,8 @@ def pool_worst_bank(test, bank, second):
 
 
 def generate(rundir, seed, test, keys=None):
+    if "frames" in (keys or {}):
+        return generate_periodic(rundir, seed, test, dict(keys))
     keys = pool_worst_keys(test, dict(keys or {}))
     flags = name_flags(test)
     if keys.get("relock"):
@@ -1164,6 +1170,219 @@ def generate(rundir, seed, test, keys=None):
     return stim
 
 
+# FRAME-PERIODIC CASES
+# Runs of many frames send the same frame again and again: the same QAM
+# points and preambles in every frame, and carrier NCO words whose phase
+# returns after a frame. adc.hex holds the lines up to the end of frame 0,
+# and the testbench repeats its last frame of lines to the run end.
+
+PERIODIC_WORD_STEP = rm.PHASE_MOD // np.gcd(rm.FRAME_ADC, rm.PHASE_MOD)  # 2^18, 7.5 kHz
+PERIODIC_REFUSED_KEYS = ("relock", "reset", "commit", "skips", "extras", "relock_after_prach")
+
+
+def periodic_word(word):
+    step = int(PERIODIC_WORD_STEP)
+    return (int(round(word / step)) * step) % rm.PHASE_MOD
+
+
+def periodic_occasions(plan, frames, s0):
+    """Preamble parameters are drawn for frame 0 and repeated, so every whole
+    frame must hold the same occasions in the same states, each inside its
+    frame."""
+    first = {(o["car"], o["subframe"]): o["state"] for o in plan if o["frame"] == 0}
+    for frame in range(frames):
+        own = {(o["car"], o["subframe"]): o["state"] for o in plan if o["frame"] == frame}
+        if own != first:
+            raise rm.RxError("frame %d holds other PRACH occasions than frame 0" % frame)
+    for o in plan:
+        if o["state"] != "skipped" and o["end_cycle"] >= s0 + (o["frame"] + 1) * rm.FRAME_CYC:
+            raise rm.RxError("the occasion of subframe %d runs into the next frame" % o["subframe"])
+
+
+def add_periodic_preambles(stim, case, car, wave, alpha):
+    """Frame 0's preambles of the carrier into its one-frame baseband, the
+    part past the frame end wrapped to its start."""
+    lock = case.locks[0]
+    bank = lock["banks"][0]
+    for occasion in case.data.get("prach_occasions", []):
+        key = (0, car, 0, occasion["subframe"])
+        if occasion["car"] != car or occasion["frame"] != 0 or key not in stim.preambles:
+            continue
+        sent = stim.preambles[key]
+        pre = preamble_wave(occasion, sent, bank["n_rb"][car],
+                            preamble_power(frame_alpha(lock, bank, alpha), sent["level_db"]))
+        where = (occasion["start"] + sent["delay"] + np.arange(pre.size)) % rm.FRAME_TS
+        for ant in range(rm.N_ANT):
+            wave[ant, where] += np.exp(1j * sent["phases"][ant]) * pre
+
+
+def periodic_frame(stim, rng, case, level_lsb, modulation):
+    """ADC samples of one frame from S0, (FRAME_ADC, antennas, 2)."""
+    lock = case.locks[0]
+    bank = lock["banks"][0]
+    alpha = level_lsb / np.sqrt(12.0 * sum(bank["n_rb"]))
+    stim.alpha[0] = alpha
+    taps = upsampler()
+    guard = UP_TAPS // rm.ADC_PER_TS + 8
+    n = np.arange(rm.FRAME_ADC)
+    total = np.zeros((rm.FRAME_ADC, rm.N_ANT), dtype=np.complex128)
+    for car in range(rm.N_CAR):
+        wave = baseband(stim, rng, 0, lock, car, 0, rm.FRAME_TS, alpha, modulation)
+        add_periodic_preambles(stim, case, car, wave, alpha)
+        wrapped = np.concatenate((wave[:, -guard:], wave, wave[:, :guard]), axis=1)
+        mix = np.exp(2j * np.pi * rm.nco_phase(lock, car, n) / rm.PHASE_MOD)
+        first = guard * rm.ADC_PER_TS
+        for ant in range(rm.N_ANT):
+            up = resample_poly(wrapped[ant], rm.ADC_PER_TS, 1, window=taps)
+            total[:, ant] += up[first:first + rm.FRAME_ADC] * mix
+    iq = np.empty((rm.FRAME_ADC, rm.N_ANT, 2), dtype=np.int64)
+    iq[:, :, 0] = np.clip(np.round(total.real), -32768, 32767)
+    iq[:, :, 1] = np.clip(np.round(total.imag), -32768, 32767)
+    return iq
+
+
+def periodic_saturation(case, iq):
+    """expect_saturation over the symbols and repetitions the model computes."""
+    adc = rm.driven_adc(case, iq[:, :, 0] + 1j * iq[:, :, 1])
+    model = rm.RxModel(case, adc)
+    counters = case.data["expect_counters"]
+    if model.stream_peak() > SAT_NEAR_DDC:
+        counters.pop("sat_ddc", None)
+    for symbol in case.symbols:
+        if symbol["frame"] > 1:
+            continue
+        for ant in range(rm.N_ANT):
+            peak = np.abs(rm.interleave(model.bins(symbol, ant))).max()
+            if peak > SAT_NEAR_FFT:
+                counters.pop("sat_fft", None)
+            if symbol["comp"] and peak > SAT_NEAR_PACK:
+                counters.pop("sat_pack", None)
+    for rep in case.data.get("prach", []):
+        if rep["frame"] > 1:
+            continue
+        for ant in range(rm.N_ANT):
+            if np.abs(rm.interleave(model.prach_capture(rep, ant))).max() > SAT_NEAR_PRACH:
+                counters.pop("sat_prach", None)
+            if np.abs(rm.interleave(model.prach_bins(rep, ant))).max() > SAT_NEAR_FFT:
+                counters.pop("sat_fft", None)
+
+
+def generate_periodic(rundir, seed, test, keys):
+    frames = keys["frames"]
+    flags = name_flags(test)
+    refused = [k for k in PERIODIC_REFUSED_KEYS if keys.get(k)] + sorted(flags & {"relock", "cadence"})
+    if refused:
+        raise rm.RxError("a frame-periodic case takes no %s" % ", ".join(refused))
+    if frames < 2:
+        raise rm.RxError("frames %d: a frame-periodic case runs two frames or more" % frames)
+    rng = np.random.default_rng([seed, zlib.crc32(test.encode())])
+    level = keys.get("level", LEVEL_DBFS)
+    level_lsb = FULL_SCALE_LSB * 10 ** (level / 20)
+    modulation = keys.get("modulation", "mixed")
+    margin = keys.get("margin", LATENCY_MARGIN)
+    stim = Stimulus()
+    regs = rm.register_map()
+    kind, fixed = prach_kind(test, keys)
+    if kind == "x2":
+        raise rm.RxError("the X2 case changes its settings, so it is not frame-periodic")
+    prach_margin = 0
+    if kind:
+        prach_rng = np.random.default_rng([seed, zlib.crc32(test.encode()), 1])
+        if kind == "load":
+            flags.add("full")
+        formats = draw_formats(prach_rng, kind, fixed, keys)
+        bank_keys = prach_bank_keys(prach_rng, kind, formats, keys)
+        rel_db = keys.get("prach_level", float(prach_rng.uniform(*PRACH_LEVEL_DB)))
+        prach_margin = keys.get("prach_margin", PRACH_LATENCY_MARGIN)
+    else:
+        prach_rng = None
+        bank_keys = keys
+
+    # SETTINGS
+    phase = keys.get("adc_phase", int(rng.integers(0, 4)))
+    if not 0 <= phase <= 3:
+        raise rm.RxError("adc_phase %d outside 0..3" % phase)
+    adc_first = ADC_START + phase
+    pulse = keys.get("pulse", PULSE_FIRST + int(rng.integers(0, 1024)))
+    bank, _ = draw_bank(rng, flags, bank_keys, level_lsb)
+    for car in range(rm.N_CAR):
+        if "freq%d" % car not in keys:
+            bank["nco_freq"][car] = periodic_word(bank["nco_freq"][car])
+    check_bank(bank)
+    lock = lock_entry(rng, keys, pulse, phase, bank, True)
+    if kind:
+        prach_keys = dict(keys)
+        for car in range(rm.N_CAR):
+            prach_keys.setdefault("prach_even%d" % car, 0)
+        draw_prach(prach_rng, kind, formats, prach_keys, bank, lock["sfn_init"], level_lsb, rel_db)
+    run_cycles = lock["s0"] + frames * rm.FRAME_CYC + max(margin, prach_margin)
+
+    rings = draw_rings(rng, [bank], keys, prach_rng)
+    lock_line = (lock["s0"] - adc_first) // rm.CYC_PER_ADC
+    data = {
+        "test": test, "seed": seed, "run_cycles": run_cycles,
+        "adc_first_cycle": adc_first, "adc_phase": phase, "adc_lines": lock_line + rm.FRAME_ADC,
+        "adc_period": rm.FRAME_ADC,
+        "pulse_cycles": [pulse], "resets": [], "locks": [lock], "rings": rings, "symbols": [],
+        "expect_counters": {}, "latency_margin": margin, "level_dbfs": level,
+        "modulation": modulation,
+    }
+    data["symbols"] = rm.expected_symbols([lock], run_cycles, margin)
+    case = rm.Case(data)
+    if kind:
+        plan = rm.prach_plan([lock], run_cycles)
+        periodic_occasions(plan, frames, lock["s0"])
+        first = draw_preambles(prach_rng, case, [o for o in plan if o["frame"] == 0], rel_db)
+        for occasion in plan:
+            sent = first.get((0, occasion["car"], 0, occasion["subframe"]))
+            if occasion["state"] != "skipped" and sent is not None:
+                occasion.update(sent)
+                stim.preambles[(0, occasion["car"], occasion["frame"], occasion["subframe"])] = sent
+        data["prach_occasions"] = plan
+        data["prach"] = rm.prach_repetitions([lock], plan, run_cycles, prach_margin)
+        data["prach_margin"] = prach_margin
+        if not any(r["required"] for r in data["prach"]):
+            raise rm.RxError("no PRACH repetition is required within the run")
+    counters = {name: 0 for name in rm.COUNTERS}
+    for name in ("overrun", "ring_full", "slot_size", "bus_err"):
+        del counters[name]  # the testbench's own model predicts these
+    if kind:
+        skipped = prach_skip_count(case, data["prach_occasions"])
+        if skipped is None:
+            del counters["prach_skip"]
+        else:
+            counters["prach_skip"] = skipped
+    data["expect_counters"] = counters
+    case = rm.Case(data)
+
+    # REGISTER WRITES
+    writes = [(regs["RX_REG_ADVANCE"], lock["advance"]), (regs["RX_REG_SFN_INIT"], lock["sfn_init"])]
+    writes += rm.bank_writes(regs, bank)
+    for ring, cfg in enumerate(rings):
+        if cfg["run"]:
+            writes += rm.ring_writes(regs, ring, cfg)
+    sections = [(None, writes + [(regs["RX_REG_CTRL"], 1)])]
+
+    # SAMPLES
+    one = periodic_frame(stim, rng, case, level_lsb, modulation)
+    iq = one[(np.arange(case.adc_lines) - lock_line) % rm.FRAME_ADC]
+    periodic_saturation(case, iq)
+
+    stim.case = case
+    stim.iq = iq
+    stim.sections = sections
+    if rundir is not None:
+        os.makedirs(rundir, exist_ok=True)
+        case.save(rundir)
+        write_tb(os.path.join(rundir, "tb.txt"), case)
+        with open(os.path.join(rundir, "tb.txt"), "a") as handle:
+            handle.write("adc_period %d\n" % case.data["adc_period"])
+        rm.write_regs(os.path.join(rundir, "regs.txt"), sections)
+        rm.write_adc(os.path.join(rundir, "adc.hex"), iq)
+        rm.write_cadence(os.path.join(rundir, "cadence.txt"), [], [])
+    return stim
+
+
 def summary(stim):
     case = stim.case
     lines = []
@@ -1217,3 +1436,4 @@ def main(argv=None):
 
 if __name__ == "__main__":
     sys.exit(main())
+

@@ -79,9 +79,19 @@ value, are left to the testbench and listed in its output.
 | `slots2`, `slots3`, `slot_stride2`, `slot_stride3`, `block_stride2`, `block_stride3` | PRACH ring geometry |
 | `prach_format0_2`, `prach_mask0_2` and the other PRACH keys with `_2` | PRACH settings of the second lock |
 | `relock_after_prach` | with `relock`: the relock comes this many cycles after the last sequence sample of the first repetition of the first lock's first taken occasion |
+| `frames` | a frame-periodic case of this many frames from S0 (see below); it takes no relock, reset, commit, cadence errors or `prach_even` |
 
 The PRACH keys set the first lock. A second lock draws its own PRACH
 settings with the same formats, except those that the keys ending in `_2` fix.
+
+With `frames=F` the case sends the same frame of samples F times and ends
+`max(margin, prach_margin)` cycles after the end of frame F - 1. The
+baseband of one frame (QAM points and the preambles of frame 0's occasions)
+is interpolated as a circle, the carrier NCO words are rounded to multiples
+of 2^18 so that their phase returns after a frame, and every later
+occasion carries frame 0's preamble of its subframe. Every whole frame must
+hold the same occasions in the same states, none running into the next
+frame.
 
 ### regs.txt
 
@@ -103,7 +113,8 @@ Line k is driven in cycle `adc_first_cycle + 4 k` with `i_adc_valid` high.
 It holds 32 hex digits, the 128-bit value `{iq[3], iq[2], iq[1], iq[0]}`:
 antenna 3's word first and antenna 0's last, each word Q in [31:16] and I in
 [15:0], two's complement. After the last line the testbench keeps the cadence
-with zero data until `run_cycles`, and `i_adc_valid` is low in every cycle
+with zero data until `run_cycles`, or, when `adc_period` P is set, drives
+line `N - P + (k - N) mod P` in slot k of a file of N lines. `i_adc_valid` is low in every cycle
 that is not a slot (except extras below). During a reset the lines go on
 being counted.
 
@@ -133,6 +144,7 @@ last reset.
 | `symbols` | expected received symbols in time order, see below |
 | `expect_counters` | counter name to value at the end: `pulse_err`, `cadence`, the four saturation counters, `prach_skip` |
 | `latency_margin` | cycles from a window's last sample by which its slot must be published |
+| `adc_period` | frame-periodic cases only: the file's last `adc_period` lines repeat to the run end (one frame, 1,228,800 lines) |
 | `level_dbfs`, `modulation` | signal level and modulation |
 | `prach_occasions`, `prach`, `prach_margin` | PRACH tests only: the occasions, the expected PRACH slots (see below) and their latency margin |
 | `sat` | `sat_` tests only: `jobs`, the `[lock, car, frame, subframe, symbol, ant]` of every job planned to saturate the FFT, and `over`, the tone's bin over full scale |
@@ -202,6 +214,7 @@ sym L CAR FRAME SFN SF SYM CP_EXT N_RB COMP FIRST_CYCLE LAST_CYCLE REQUIRED
 prach L CAR FRAME SFN SF REP FORMAT FIRST_CYCLE LAST_CYCLE REQUIRED
 prach_skip L CAR FRAME SFN SF CYCLE           an occasion skipped, CYCLE its first CP sample
 expect NAME VALUE                             one line per counter of expect_counters
+adc_period N                                  frame-periodic cases only
 ```
 
 TDD is the TDD_PATTERN register value, CAR_EN has bit c for carrier c, and
@@ -286,6 +299,20 @@ After the slots, in this order:
   symbols, and the preamble found at the sent delay on every antenna where
   `detect` is set (the detection of the accuracy notes). A case with a
   required repetition fails when no PRACH block was checked.
+
+### A frame-periodic case
+
+The model takes the samples as the testbench drives them, up to half a
+frame past frame 1. A symbol or repetition of frame 2 or later is checked
+against the model's output for its twin in frame 1 (the same subframe,
+symbol and repetition), which sees the same samples. The checker refuses
+such a case unless it has one lock with one bank, no reset or withheld
+valid, NCO words whose phase returns after a frame and a file whose
+repeated part starts before frame 1. Headers and sequence numbers are
+checked for every slot as in any other case. Such a case allows no drop:
+every DROP or PDROP line fails it, a lost or bus-error status fails its
+antenna, and the overrun, ring full, slot size and bus error counters must
+be 0 whatever the EXPECT lines say.
 
 ### A commit in service
 
