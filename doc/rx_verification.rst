@@ -107,14 +107,63 @@ prach_relock_mid     carriers, or in its middle: no slot of the cut occasion, ev
                      page back, then a new lock with format 0
 prach_skip           formats 2 and 3 with occasions inside the running ones: the skip
                      counter as each record arrives, only the running occasions' slots
+fdd_full20           20 frames of FDD at full load: 100 RBs uncompressed with normal CP
+                     on both carriers and format 0 in every subframe of both (release)
+tdd_uppts_f4         four frames of TDD configuration 0 with two UpPTS symbols and
+                     format 4 in both special subframes of both carriers (release)
+prach23_both         four frames with format 2 in the even subframes of carrier 0 and
+                     format 3 in subframes 0, 3 and 6 of carrier 1, whose occasion in
+                     subframe 1 is skipped in every frame (release)
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
 to 7 million cycles), so the landing list runs the first two in the team's
 simulator alone and ``pool_worst`` in Verilator alone, where its cover bin
-counts. The run
-marked release, ``reconfig_ok``, stands in ``tb_rx_top.release``, which
-``make rx-release`` and ``make regress`` run.
+counts. The runs
+marked release stand in ``tb_rx_top.release``, which ``make rx-release`` and
+``make regress`` run.
+
+Frame-periodic runs
+-------------------
+
+A run of many frames would need a sample file and a model run of every
+frame (about 800 MB of samples for 20 frames). ``fdd_full20``,
+``tdd_uppts_f4`` and ``prach23_both`` send the same frame instead. The
+generator builds one frame of baseband (the same QAM points and the same
+preambles at the same delays in every frame), interpolates it as a circle
+and rounds the carrier NCO words to multiples of 2^18, whose phase comes
+back after the 1,228,800 samples of a frame. The sample file ends with
+frame 0, and the testbench repeats its last frame of lines to the end of the
+run. The settings do not change during the run.
+
+From frame 1 on every window and every capture sees the same samples, so
+the model computes each symbol and repetition of frames 0 and 1 once and
+compares each slot of a later frame with its twin in frame 1. Frame 0 is
+modelled on its own, since the DDC's history before S0 differs. Each slot
+of every frame is checked in full:
+
+- its place in the ring, index, sequence number and header words,
+- every bin against the model's bound and the saturated bit, the 60 dB
+  floor for uncompressed symbols and for every repetition, and for PRACH
+  the preamble found at its sent delay,
+- its publication time against the latency margin (40,000 cycles for a
+  symbol, 120,000 for a repetition), and that no required slot is missing
+  or dropped and no antenna lost,
+- the write rules of the port assertions and the page census.
+
+At the end every counter must equal its expected value, and the
+interrupt, PROD and sequence registers are read as in every run.
+``prach23_both`` expects one skipped occasion per frame. The other counters
+must be 0.
+
+What these runs do not cover:
+
+- Data that differs from frame to frame. A fault that only shows when the
+  samples or the NCO phase at a frame start change would pass, for example
+  an NCO whose phase restarts at each frame start, since the phase of
+  these NCO words returns to its start value after every frame.
+- NCO words with any of their 18 low bits set, which the other runs draw.
+- Settings that change in service, relocks and resets.
 
 Units
 -----

@@ -121,7 +121,7 @@ every distinct case once. A line marked `@in=` runs in one simulator only,
 which is the case for the runs of a frame or more, at most three per block.
 The release list adds the `.release` file beside each testbench: the same
 cases with their other seeds, the single-change frame-long runs, the 20-frame
-timing runs and the receive block's other frame-long runs. `make regress`
+timing runs of both blocks and the receive block's other frame-long runs. `make regress`
 runs both lists, every line in both simulators, and a release passes it.
 `make timing20` runs the four 20-frame and relock runs of the downlink's
 release list and `make rx-release` the receive top level's release list, both
@@ -170,6 +170,8 @@ Receive block:
 | Compressed RBs | every RB within its bound (largest error 0.91 of the bound), worst symbol per stream 49.3 to 52.1 dB, as the 9-bit mantissas allow | `make test` (`tb_rx_top:comp`) |
 | PRACH, formats 0 to 4 | worst repetition per run 64.8 dB (format 0), 64.8 dB (1), 63.8 dB (2), 62.9 dB (3), 65.2 dB (4) (at least 60 dB), preamble found at its sent delay on every antenna | `make test` (`tb_rx_top:prach0` to `prach4`) |
 | PRACH ring full, relock during a capture, skipped occasions | no write for a slot that finds its ring full, counter and interrupt, the next slot written with the next sequence number; no slot of a cut occasion and every page back before the new lock; skip counter and no slot for a skipped occasion, the running one checked against the model | `make test` (`tb_rx_top:prach_ring_full`, `prach_relock`, `prach_relock_mid`, `prach_skip`) |
+| 20 frames at full load, write latency random up to 2 us with back-pressure and stalls on AW and W, the same frame of samples in every frame | FDD, all eight streams receiving every symbol, format 0 in every subframe of both carriers: 98,436,268 cycles, 2,803 and 2,802 symbols and 200 repetitions checked per stream on carriers 0 and 1, worst symbol per stream 71.95 to 72.77 dB, worst repetition 63.28 to 64.24 dB, preamble found on every antenna, every counter 0, the same in both simulators | `make regress`, `make rx-release` (`tb_rx_top:fdd_full20`) |
+| Four frames each of TDD with two UpPTS symbols and format 4, and of formats 2 and 3 on the two carriers, under the same bus | TDD: 320 and 328 symbols and 8 repetitions per stream, worst symbol 49.83 dB on the compressed carrier and 72.13 dB on the other, worst repetition 68.19 dB. Formats 2 and 3: 482 and 522 symbols, 40 and 24 repetitions per stream, worst symbol 72.07 dB, worst repetition 63.11 dB, 4 skipped occasions counted as expected. Every other counter 0, both simulators | `make regress`, `make rx-release` (`tb_rx_top:tdd_uppts_f4`, `prach23_both`) |
 | Pool high-water, aligned carriers with write back-pressure | 69 pages in use, exactly the derived figure, 113 pages | `make test` (`tb_rx_top:pool_high`) |
 | Pool at the derived worst case: aligned carriers, format 2 finishing on all eight streams just after the symbol windows, write channel stopped 2 us in each job, FFT_ADV rising by 127 at that frame start | 113 pages in use of 113 (derived need 113, margin 0), 4,386 cycles after the windows end, no window or capture lost, every slot checked against the model | `make test` (`tb_rx_top:pool_worst`) |
 | Saturation status | only the saturating symbol's antenna is marked, in one symbol of one stream, in four symbols of aligned carriers with neighbours of both carriers back to back in the FFT, before PRACH jobs, and from the first FFT stages on | `make test` (`tb_rx_top:sat_one`, `sat_neighbours`, `sat_prach`, `sat_early`) |
