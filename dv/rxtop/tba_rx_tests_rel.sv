@@ -40,17 +40,19 @@ class tba_rx_rel_tests;
   // AW AND W STALLS
   // AWREADY and WREADY low for up to 2 us at random gaps over the whole run
   task stalls();
+    longint stalled = 0;
     while (env.t0 < 0) @(negedge env.ctl.clk);
     forever begin
-      longint gap = $urandom_range(STALL_GAP_MOST, STALL_GAP_LEAST);
+      longint at = env.now() + longint'($urandom_range(STALL_GAP_MOST, STALL_GAP_LEAST));
       int     len = $urandom_range(STALL_MOST, 1);
-      env.wait_case(env.now() + gap);
-      if (env.now() >= env.tcase.run_cycles) break;
+      if (at + len >= env.tcase.run_cycles) break;
+      env.wait_case(at);
       env.ddr.stall_from = env.ctl.cycle + 1;
       env.ddr.stall_to = env.ddr.stall_from + len;
       n_stalls++;
+      stalled += len;
       env.wait_case(env.now() + len + 1);
     end
-    $display("[rel] %0d stalls of AW and W", n_stalls);
+    $display("[rel] cycle %0d: %0d stalls of AW and W, %0d cycles in all", env.now(), n_stalls, stalled);
   endtask
 endclass
