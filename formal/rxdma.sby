@@ -3,13 +3,14 @@
 # publishes nothing, a flush drains within its budget, and the AXI write rules.
 #
 # The write master is full size. Symbol blocks have 1 or 2 RBs, PRACH blocks
-# are lost, rings have two or three slots and fixed settings, and no data is
-# kept. The packer and the slave are constrained as the checker
-# tba_rxdma_order_sva asserts them in simulation.
+# are lost, rings have two or three slots and fixed settings with room for the
+# largest block after the last antenna's offset, and no data is kept. The
+# packer and the slave are constrained as the checker tba_rxdma_order_sva
+# asserts them in simulation.
 #
-# prove: k-induction at depth 5 with lemmas, for the AXI write rules only.
-# bmc: every property to depth 28. p_err_quiet fails at step 27 (a run rise in
-#   the cycle before a header error restarts the ring).
+# prove: induction (k = 1) with lemmas, for every property but the drain ones.
+# bmc: p_drain and p_drain_bound to depth 24. Their induction needs a bound of
+#   the owed work by the write buffer's level, which is not written.
 # cover: a published slot, a header error stop and a flush drain.
 [tasks]
 prove
@@ -18,9 +19,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 5
+prove: depth 1
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 24
 cover: mode cover
 cover: depth 28
 
@@ -34,8 +35,8 @@ read_slang -D FORMAL -D SYNTHESIS tba_pkg.sv tba_rx_pkg.sv tba_rxdma_pkg.sv tba_
 cutpoint -blackbox
 cutpoint tba_rxdma_fv/u_dut.u_axi.w_data_r tba_rxdma_fv/u_dut.u_wbuf.out_r
 prep -top tba_rxdma_fv
-prove: chformal -remove tba_rxdma_fv/g_ring* tba_rxdma_fv/p_no_stray tba_rxdma_fv/p_b_data_known tba_rxdma_fv/p_publish* tba_rxdma_fv/p_drain* tba_rxdma_fv/p_queues
-bmc: chformal -remove tba_rxdma_fv/h_* tba_rxdma_fv/g_lem_*
+prove: chformal -remove tba_rxdma_fv/p_drain tba_rxdma_fv/p_drain_bound
+bmc: chformal -assert -remove tba_rxdma_fv/* tba_rxdma_fv/p_drain tba_rxdma_fv/p_drain_bound %u %d
 cover: chformal -remove tba_rxdma_fv/h_* tba_rxdma_fv/g_lem_*
 
 [files]

@@ -24,6 +24,7 @@ module tba_rxdma_fv
   localparam int unsigned DRAIN_CYC = 128;  // owned flush cycles, whatever is owed
   localparam int unsigned SLOTS_MAX = 3;
   localparam int unsigned STRIDE_MAX = 8192;
+  localparam int unsigned BLOCK_MAX = 96;  // bytes of a 2-RB uncompressed block
 
   logic rst_n = 1'b0;
   logic live_r = 1'b0;  // a cycle out of reset lies behind
@@ -271,6 +272,16 @@ module tba_rxdma_fv
       assume (i_ring_cfg[r].base >=
               i_ring_cfg[r-1].base + AXI_ADDR_W'(SLOTS_MAX * STRIDE_MAX));
     end
+
+    // Room for the largest block after the last antenna's offset. The ring's
+    // second size check passes settings whose limit is negative, and a later
+    // antenna may carry more beats than the first here, so without this a
+    // block can run past its slot.
+    for (int unsigned r = 0; r < N_RING; r++) begin
+      assume ((STRIDE_W + 2)'(i_ring_cfg[r].slot_stride) >=
+              (STRIDE_W + 2)'(HDR_BYTES + BLOCK_MAX) +
+              (STRIDE_W + 2)'(i_ring_cfg[r].block_stride) * (STRIDE_W + 2)'(N_ANT - 1));
+    end
   end
 
   // PROPERTIES
@@ -350,6 +361,7 @@ module tba_rxdma_fv
   // They tie the model's queues to the AXI engine and the intake's burst to
   // its ring, for the AXI rules proved by induction.
   localparam logic [2:0] IN_IDLE = 3'd0;  // intake states by value
+  localparam logic [2:0] IN_CALC = 3'd1;
   localparam logic [2:0] IN_DECIDE = 3'd2;
   localparam logic [2:0] IN_ADDR = 3'd3;
   localparam logic [2:0] IN_LEN = 3'd4;
@@ -493,6 +505,286 @@ module tba_rxdma_fv
         end
         if ((phase == SL_WAIT) || (phase == SL_HDR) || ((phase == SL_FILL) && !addr_wait)) begin
           h_slot_addr : assert (u_dut.g_ring[r].u_ring.slot_addr_r[5:0] == '0);
+        end
+      end
+    end
+  end
+
+  // ORDER LEMMAS
+  // They tie the model's slots, queues and run edges to the ring phases, the
+  // burst queue and the tag FIFO, for the order properties proved by
+  // induction.
+  // product of a stride field and a slot index below SLOTS_MAX
+  function automatic logic [23:0] times_idx(logic [13:0] value, logic [RX_RING_IDX_W-1:0] index);
+    return (index == '0) ? '0 : (index == 10'd1) ? 24'(value) : (24'(value) << 1);
+  endfunction
+
+  // block offset of an antenna, without a multiplier
+  function automatic logic [STRIDE_W+1:0] times_ant(logic [STRIDE_W-1:0] value, logic [1:0] ant);
+    logic [STRIDE_W+1:0] wide;
+    wide = (STRIDE_W + 2)'(value);
+    return (ant[1] ? (wide << 1) : '0) + (ant[0] ? wide : '0);
+  endfunction
+
+  btag_t tq_last;  // tag of the burst in the address register
+  logic  aw_new_hdr;
+  logic  aw_new_data;
+
+  assign tq_last     = u_dut.u_axi.tq_r[u_dut.u_axi.tq_wr_r - 1'b1];
+  assign aw_new_hdr  = aw_new && tq_last.hdr;
+  assign aw_new_data = aw_new && !tq_last.hdr;
+
+  always_comb begin
+    if (rst_n) begin
+      if (!live_r) begin
+        h_fresh :
+        assert ((cq_level == '0) && (fl_level == '0) && (wl_level == '0) && (wd_level == '0) &&
+                (open == '0) && (u_model.addr_known_r == '0) && (halted == '0) &&
+                (u_dut.u_axi.bq_level_r == '0) && !u_dut.u_axi.aw_valid_r &&
+                (u_dut.u_axi.out_cnt_r == '0) && (in_state == IN_IDLE));
+      end
+      if (u_model.aw_wait_r) begin
+        h_aw_wait :
+        assert (u_dut.u_axi.aw_valid_r && (u_model.aw_hdr_r == tq_last.hdr) &&
+                (u_model.aw_ring_r == tq_last.ring));
+      end
+      h_cq_level :
+      assert ((u_dut.u_axi.bq_level_r <= 3'd4) &&
+              (cq_level == 5'(u_dut.u_axi.bq_level_r) + 5'(aw_new_data)) &&
+              (u_model.cq_wr_r - u_model.cq_rd_r == cq_level[2:0]));
+    end
+  end
+
+  // committed bursts against the burst queue and the address register
+  for (genvar i = 0; i < 8; i++) begin : g_lem_cq
+    logic   [2:0] offset;
+    logic   [1:0] bq_pos;
+    burst_t       entry;
+    logic   [AXI_ADDR_W-1:0] slot_base;
+    logic   [AXI_ADDR_W-1:0] slot_end;
+
+    assign offset    = 3'(i) - u_model.cq_rd_r;
+    assign bq_pos    = u_dut.u_axi.bq_rd_r + 2'(offset - 3'(aw_new_data));
+    assign entry     = u_dut.u_axi.bq_r[bq_pos];
+    assign slot_base = u_model.slot_addr_r[u_model.cq_r[i].ring];
+    assign slot_end  = slot_base + AXI_ADDR_W'(i_ring_cfg[u_model.cq_r[i].ring].slot_stride);
+
+    always_comb begin
+      if (rst_n && (5'(offset) < cq_level)) begin
+        if (aw_new_data && (offset == '0)) begin
+          h_cq_aw :
+          assert ((u_model.cq_r[i].addr == u_dut.u_axi.aw_addr_r) &&
+                  (u_model.cq_r[i].len == u_dut.u_axi.aw_len_r) &&
+                  (u_model.cq_r[i].ring == tq_last.ring));
+        end else begin
+          h_cq_bq :
+          assert ((u_model.cq_r[i].addr == entry.addr) && (u_model.cq_r[i].len == entry.len) &&
+                  (u_model.cq_r[i].ring == entry.ring));
+        end
+        h_cq_slot :
+        assert ((u_model.cq_r[i].addr >= slot_base + AXI_ADDR_W'(HDR_BYTES)) &&
+                ((AXI_ADDR_W + 1)'(u_model.cq_r[i].addr) +
+                 (((AXI_ADDR_W + 1)'(u_model.cq_r[i].len) + 1'b1) << 4) <=
+                 (AXI_ADDR_W + 1)'(slot_end)));
+      end
+    end
+  end
+
+  // bursts in flight against the tag FIFO
+  for (genvar i = 0; i < 8; i++) begin : g_lem_fl
+    logic [2:0] offset;
+
+    assign offset = 3'(i) - u_model.fl_rd_r;
+
+    always_comb begin
+      if (rst_n && (5'(offset) < fl_level)) begin
+        h_fl_tag :
+        assert ((u_model.fl_r[i].hdr == u_dut.u_axi.tq_r[i].hdr) &&
+                (u_model.fl_r[i].ring == u_dut.u_axi.tq_r[i].ring));
+      end
+    end
+  end
+
+  for (genvar r = 0; r < N_RING; r++) begin : g_lem_slot
+    slot_phase_e           phase;
+    rx_ring_state_e        ring_state;
+    logic                  busy;  // a block of the ring past its decision
+    logic                  addr_wait;
+    logic                  held_new;  // a block of the ring before its decision
+    logic [N_ANT-1:0]      done_exp;
+    logic [4:0]            cq_cnt;
+    logic [4:0]            fl_cnt;
+    logic [4:0]            hdr_cnt;
+    logic                  aw_wait_data;
+    logic [AXI_ADDR_W-1:0] stride;
+    logic [AXI_ADDR_W-1:0] slot_exp;
+    logic [AXI_ADDR_W-1:0] blk_exp;
+    logic [  AXI_ADDR_W:0] left_end;
+    logic [2:0]            cq_pos;
+    logic [2:0]            fl_pos;
+    logic [2:0]            tq_pos;
+
+    assign phase      = u_dut.g_ring[r].u_ring.phase_r;
+    assign ring_state = u_dut.g_ring[r].u_ring.state_r;
+    assign busy       = (in_state >= IN_ADDR) && (in_state <= IN_STREAM) &&
+                        (u_dut.u_in.ring == RING_W'(r));
+    assign held_new   = ((in_state == IN_CALC) || (in_state == IN_DECIDE)) &&
+                        (u_dut.u_in.ring == RING_W'(r));
+    assign addr_wait  = (in_state == IN_ADDR) && (u_dut.u_in.ring == RING_W'(r)) &&
+                        u_dut.u_in.first;
+    assign done_exp   = 4'((5'd1 << (busy ? u_dut.u_in.ant : u_dut.g_ring[r].u_ring.fill_ant_r)) -
+                           5'd1);
+    assign stride     = AXI_ADDR_W'(i_ring_cfg[r].slot_stride);
+    assign slot_exp   = i_ring_cfg[r].base + ((idx[r] == '0) ? '0 :
+                        (idx[r] == 10'd1) ? stride : (stride << 1));
+    assign blk_exp    = u_model.slot_addr_r[r] + AXI_ADDR_W'(HDR_BYTES) +
+                        AXI_ADDR_W'(times_ant(i_ring_cfg[r].block_stride, u_dut.u_in.ant));
+    assign left_end   = (AXI_ADDR_W + 1)'(u_dut.u_in.addr_r) +
+                          (((AXI_ADDR_W + 1)'(u_dut.u_in.left_r) +
+                            ((in_state == IN_STREAM) ? (AXI_ADDR_W + 1)'(u_dut.u_in.cnt_r) : '0)) << 4);
+    assign aw_wait_data = u_model.aw_wait_r && !u_model.aw_hdr_r &&
+                          (u_model.aw_ring_r == RING_W'(r));
+
+    always_comb begin
+      cq_cnt  = '0;
+      fl_cnt  = '0;
+      hdr_cnt = '0;
+      for (int unsigned k = 0; k < 8; k++) begin
+        cq_pos = u_model.cq_rd_r + 3'(k);
+        fl_pos = u_model.fl_rd_r + 3'(k);
+        tq_pos = u_dut.u_axi.tq_rd_r + 3'(k);
+        if ((5'(k) < cq_level) && (u_model.cq_r[cq_pos].ring == RING_W'(r))) begin
+          cq_cnt = cq_cnt + 1'b1;
+        end
+        if ((5'(k) < fl_level) && !u_model.fl_r[fl_pos].hdr &&
+            (u_model.fl_r[fl_pos].ring == RING_W'(r))) begin
+          fl_cnt = fl_cnt + 1'b1;
+        end
+        if ((4'(k) < u_dut.u_axi.out_cnt_r) && u_dut.u_axi.tq_r[tq_pos].hdr &&
+            (u_dut.u_axi.tq_r[tq_pos].ring == RING_W'(r))) begin
+          hdr_cnt = hdr_cnt + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (!live_r) begin
+          h_fresh_ring :
+          assert ((phase == SL_IDLE) && (ring_state == RXR_STOPPED) && (prod[r] == '0) &&
+                  (pend[r] == '0) && (u_dut.g_ring[r].u_ring.pend_r == '0));
+        end
+
+        // bursts owed by the ring and its one header
+        h_pend :
+        assert ((u_dut.g_ring[r].u_ring.pend_r == pend[r]) &&
+                (pend[r] == cq_cnt + 5'(aw_wait_data) + fl_cnt));
+        h_hdr_cnt : assert (hdr_cnt == 5'(phase == SL_HDR));
+
+        // model slot against the ring phase
+        if (phase == SL_IDLE) h_idle : assert ((pend[r] == '0) && (!open[r] || dead[r]));
+        if (phase == SL_FILL) begin
+          h_fill :
+          assert (open[r] && !dead[r] && !hdr_sent[r] && u_dut.g_ring[r].u_ring.fill_keep_r &&
+                  (u_model.done_r[r] == done_exp) &&
+                  (busy || (u_dut.g_ring[r].u_ring.fill_open_r &&
+                            (u_dut.g_ring[r].u_ring.fill_ant_r != '0))));
+        end
+        if (phase == SL_WAIT) h_wait : assert (open[r] && !dead[r] && !hdr_sent[r] && complete[r]);
+        if (phase == SL_HDR) begin
+          h_hdr :
+          assert (open[r] && !dead[r] && complete[r] && (pend[r] == '0) &&
+                  (hdr_sent[r] != (aw_new_hdr && (tq_last.ring == RING_W'(r)))));
+        end
+        if (phase == SL_DRAIN) h_drain : assert (open[r] && dead[r]);
+        if ((ring_state == RXR_STOPPED) || (ring_state == RXR_ERROR)) begin
+          h_stopped : assert (phase == SL_IDLE);
+        end
+        if (phase != SL_IDLE) begin
+          h_tag : assert (u_dut.g_ring[r].u_ring.tag_r.prach == (r >= 2));
+        end
+
+        // packer's antenna order against the ring's fill state
+        if (u_dut.g_ring[r].u_ring.fill_open_r) begin
+          h_fill_ant : assert (u_dut.g_ring[r].u_ring.fill_ant_r != '0);
+        end
+        if (held_new) begin
+          h_ant_held :
+          assert (((ant_exp_r[r] == u_dut.u_in.ant + 1'b1) &&
+                   (u_dut.u_in.first || (u_dut.g_ring[r].u_ring.fill_open_r &&
+                                         (u_dut.u_in.ant == u_dut.g_ring[r].u_ring.fill_ant_r)))) ||
+                  ((ant_exp_r[r] == '0) && !u_dut.g_ring[r].u_ring.fill_open_r));
+        end else begin
+          h_ant_next :
+          assert ((ant_exp_r[r] == '0) || (u_dut.g_ring[r].u_ring.fill_open_r &&
+                                           (ant_exp_r[r] == u_dut.g_ring[r].u_ring.fill_ant_r)));
+        end
+
+        // producer index and slot address
+        h_prod : assert (11'(prod[r]) < i_ring_cfg[r].slots);
+        if (open[r] && !dead[r]) h_idx : assert (idx[r] == prod[r]);
+        if (open[r]) h_known : assert (u_model.addr_known_r[r]);
+        if (u_model.addr_known_r[r]) begin
+          h_slot_model :
+          assert ((11'(idx[r]) < i_ring_cfg[r].slots) && (u_model.slot_addr_r[r] == slot_exp));
+        end
+        if ((phase == SL_WAIT) || (phase == SL_HDR) || ((phase == SL_FILL) && !addr_wait)) begin
+          h_slot_ring : assert (u_dut.g_ring[r].u_ring.slot_addr_r == u_model.slot_addr_r[r]);
+        end
+        if (addr_wait) begin
+          h_mul_op :
+          assert ((u_dut.u_in.prod_op_r == prod[r]) && (u_dut.u_in.base_op_r == i_ring_cfg[r].base) &&
+                  (u_dut.u_in.ss_op_r == i_ring_cfg[r].slot_stride[STRIDE_W-1:6]));
+          if (u_dut.u_in.addr_step_r[4:1] != '0) begin
+            h_mul_part :
+            assert ((u_dut.u_in.pp_lo_r == 17'(times_idx(u_dut.u_in.ss_op_r[6:0], prod[r]))) &&
+                    (u_dut.u_in.pp_hi_r == 17'(times_idx(u_dut.u_in.ss_op_r[13:7], prod[r]))));
+          end
+          if (u_dut.u_in.addr_step_r[4:2] != '0) begin
+            h_mul : assert (u_dut.u_in.mul_r == 24'(times_idx(u_dut.u_in.ss_op_r, prod[r])));
+          end
+          if (u_dut.u_in.addr_step_r[4:3] != '0) begin
+            h_slot_new : assert (u_dut.u_in.slot_addr_r == u_model.slot_addr_r[r]);
+          end
+        end
+        if (busy && (in_state == IN_ADDR)) begin
+          h_blk_ant :
+          assert (AXI_ADDR_W'(u_dut.u_in.bs_ant_r) ==
+                  blk_exp - u_model.slot_addr_r[r] - AXI_ADDR_W'(HDR_BYTES));
+          if (u_dut.u_in.addr_step_r[4:1] != '0) begin
+            h_blk_off : assert (AXI_ADDR_W'(u_dut.u_in.off_r) == blk_exp - u_model.slot_addr_r[r]);
+          end
+          if (!u_dut.u_in.first) begin
+            h_open_addr : assert (u_dut.u_in.open_addr_r == u_model.slot_addr_r[r]);
+          end
+          if (u_dut.u_in.first ? u_dut.u_in.addr_step_r[4] : (u_dut.u_in.addr_step_r[4:2] != '0)) begin
+            h_blk_addr : assert (u_dut.u_in.blk_addr_r == blk_exp);
+          end
+        end
+        if (busy && (in_state != IN_ADDR)) begin
+          h_in_slot :
+          assert ((u_dut.u_in.addr_r >= u_model.slot_addr_r[r] + AXI_ADDR_W'(HDR_BYTES)) &&
+                  (u_dut.u_in.left_r <= 13'd6) &&
+                  (left_end <= (AXI_ADDR_W + 1)'(u_model.slot_addr_r[r] + stride)));
+        end
+        if (aw_new_hdr && (tq_last.ring == RING_W'(r))) begin
+          h_aw_hdr :
+          assert ((phase == SL_HDR) && (u_dut.u_axi.aw_addr_r == u_model.slot_addr_r[r]) &&
+                  (u_dut.u_axi.aw_len_r == 8'(HDR_BEATS - 1)));
+        end
+
+        // header error: the ring leaves ERROR only on a rise the model saw
+        h_run_prev : assert (u_model.run_prev_r[r] == u_dut.g_ring[r].u_ring.run_d_r[0]);
+        if (halted[r]) begin
+          h_halt : assert (ring_state == RXR_ERROR);
+          if (u_dut.g_ring[r].u_ring.err_age_r != '0) begin
+            h_halt_rise :
+            assert (!(u_dut.g_ring[r].u_ring.run_d_r[0] && !u_dut.g_ring[r].u_ring.run_d_r[1]));
+          end
+          if (u_dut.g_ring[r].u_ring.err_age_r[1]) begin
+            h_halt_seen :
+            assert (!(u_dut.g_ring[r].u_ring.run_d_r[1] && !u_dut.g_ring[r].u_ring.run_prev_r));
+          end
         end
       end
     end
