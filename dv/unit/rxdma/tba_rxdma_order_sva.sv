@@ -48,10 +48,47 @@ module tba_rxdma_order_sva
     input logic   [N_RING-1:0] i_blk_done,
     input logic   [       1:0] i_blk_ant,
     input logic                i_commit,
-    input burst_t              i_commit_burst
+    input burst_t              i_commit_burst,
+
+    // AXI engine, rings and intake, for the induction lemmas
+    input logic   [        OUT_W-1:0]                 i_out_cnt,
+    input burst_t [     BQ_DEPTH-1:0]                 i_bq,
+    input logic   [              1:0]                 i_bq_rd,
+    input logic   [   BQ_LEVEL_W-1:0]                 i_bq_level,
+    input btag_t  [RX_MAX_WRITES-1:0]                 i_tq,
+    input logic   [              2:0]                 i_tq_rd,
+    input logic   [              2:0]                 i_tq_wr,
+    input logic   [       N_RING-1:0][           2:0] i_phase,
+    input logic   [       N_RING-1:0][    PEND_W-1:0] i_ring_pend,
+    input logic   [       N_RING-1:0]                 i_fill_open,
+    input logic   [       N_RING-1:0]                 i_fill_keep,
+    input logic   [       N_RING-1:0][           1:0] i_fill_ant,
+    input logic   [       N_RING-1:0]                 i_tag_prach,
+    input logic   [       N_RING-1:0][AXI_ADDR_W-1:0] i_ring_slot_addr,
+    input logic   [       N_RING-1:0][           1:0] i_run_d,
+    input logic   [       N_RING-1:0]                 i_run_seen,
+    input logic   [       N_RING-1:0][           1:0] i_err_age,
+    input logic   [              2:0]                 i_in_state,
+    input logic   [       RING_W-1:0]                 i_in_ring,
+    input logic   [              4:0]                 i_addr_step,
+    input logic   [RX_RING_IDX_W-1:0]                 i_prod_op,
+    input logic   [             13:0]                 i_ss_op,
+    input logic   [   AXI_ADDR_W-1:0]                 i_base_op,
+    input logic   [             16:0]                 i_pp_lo,
+    input logic   [             16:0]                 i_pp_hi,
+    input logic   [             23:0]                 i_mul,
+    input logic   [     STRIDE_W+1:0]                 i_bs_ant,
+    input logic   [     STRIDE_W+1:0]                 i_off,
+    input logic   [   AXI_ADDR_W-1:0]                 i_open_addr,
+    input logic   [   AXI_ADDR_W-1:0]                 i_new_slot_addr,
+    input logic   [   AXI_ADDR_W-1:0]                 i_blk_addr,
+    input logic   [   AXI_ADDR_W-1:0]                 i_in_addr,
+    input logic   [             12:0]                 i_in_left,
+    input logic   [              6:0]                 i_in_cnt
 );
 
   // MODEL
+  logic                                       aw_new;
   logic                                       aw_data;
   logic                                       aw_hdr;
   logic [RING_W-1:0]                          aw_ring;
@@ -109,7 +146,7 @@ module tba_rxdma_order_sva
       .i_blk_ant     (i_blk_ant),
       .i_commit      (i_commit),
       .i_commit_burst(i_commit_burst),
-      .o_aw_new      (),
+      .o_aw_new      (aw_new),
       .o_aw_data     (aw_data),
       .o_aw_hdr      (aw_hdr),
       .o_aw_ring     (aw_ring),
@@ -325,5 +362,348 @@ module tba_rxdma_order_sva
   assert property (@(posedge i_clk) !i_rst_n |-> !i_awvalid && !i_wvalid && !i_blk_ready &&
                    !i_beat_ready)
   else $error("tba_rxdma: transfer offered in reset");
+
+  // INDUCTION LEMMAS
+  // The proof's lemmas on the model's slots, queues and run edges, at full
+  // size.
+  localparam logic [2:0] IN_IDLE = 3'd0;  // intake states by value
+  localparam logic [2:0] IN_CALC = 3'd1;
+  localparam logic [2:0] IN_DECIDE = 3'd2;
+  localparam logic [2:0] IN_ADDR = 3'd3;
+  localparam logic [2:0] IN_STREAM = 3'd5;
+
+  btag_t tq_last;
+  logic  aw_new_hdr;
+  logic  aw_new_data;
+  logic  in_first;
+
+  assign tq_last     = i_tq[i_tq_wr-1'b1];
+  assign aw_new_hdr  = aw_new && tq_last.hdr;
+  assign aw_new_data = aw_new && !tq_last.hdr;
+  assign in_first    = (i_blk_ant == 2'd0);
+
+  a_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !live_r |-> (cq_level == '0) && (fl_level == '0) && (wl_level == '0) &&
+                   (wd_level == '0) && (open == '0) && (u_model.addr_known_r == '0) &&
+                   (halted == '0) && (i_bq_level == '0) && !i_awvalid && (i_out_cnt == '0) &&
+                   (i_in_state == IN_IDLE))
+  else $error("tba_rxdma: state not fresh in the first cycle out of reset");
+
+  a_aw_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   u_model.aw_wait_r |-> i_awvalid && (u_model.aw_hdr_r == tq_last.hdr) &&
+                   (u_model.aw_ring_r == tq_last.ring))
+  else $error("tba_rxdma: held address not the tag FIFO's last entry");
+
+  a_cq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_bq_level <= 3'd4) && (cq_level == 5'(i_bq_level) + 5'(aw_new_data)) &&
+                   (u_model.cq_wr_r - u_model.cq_rd_r == cq_level[2:0]))
+  else $error("tba_rxdma: %0d committed bursts, burst queue holds %0d", cq_level, i_bq_level);
+
+  for (genvar i = 0; i < 8; i++) begin : g_lem_cq
+    logic   [           2:0] offset;
+    logic   [           1:0] bq_pos;
+    burst_t                  entry;
+    logic   [AXI_ADDR_W-1:0] slot_base;
+    logic   [AXI_ADDR_W-1:0] slot_end;
+
+    assign offset    = 3'(i) - u_model.cq_rd_r;
+    assign bq_pos    = i_bq_rd + 2'(offset - 3'(aw_new_data));
+    assign entry     = i_bq[bq_pos];
+    assign slot_base = u_model.slot_addr_r[u_model.cq_r[i].ring];
+    assign slot_end  = slot_base + AXI_ADDR_W'(i_ring_cfg[u_model.cq_r[i].ring].slot_stride);
+
+    a_cq_aw :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     ((5'(offset) < cq_level) && aw_new_data && (offset == '0)) |->
+                     (u_model.cq_r[i].addr == i_awaddr) && (u_model.cq_r[i].len == i_awlen) &&
+                     (u_model.cq_r[i].ring == tq_last.ring))
+    else $error("tba_rxdma: new data address not the oldest committed burst");
+
+    a_cq_bq :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     ((5'(offset) < cq_level) && !(aw_new_data && (offset == '0))) |->
+                     (u_model.cq_r[i].addr == entry.addr) && (u_model.cq_r[i].len == entry.len) &&
+                     (u_model.cq_r[i].ring == entry.ring))
+    else $error("tba_rxdma: committed burst %0d not in the burst queue", i);
+
+    a_cq_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (5'(offset) < cq_level) |->
+                     (u_model.cq_r[i].addr >= slot_base + AXI_ADDR_W'(HDR_BYTES)) &&
+                     ((AXI_ADDR_W + 1)'(u_model.cq_r[i].addr) +
+                      (((AXI_ADDR_W + 1)'(u_model.cq_r[i].len) + 1'b1) << 4) <=
+                      (AXI_ADDR_W + 1)'(slot_end)))
+    else $error("tba_rxdma: committed burst at %h outside its slot", u_model.cq_r[i].addr);
+  end
+
+  for (genvar i = 0; i < 8; i++) begin : g_lem_fl
+    logic [2:0] offset;
+
+    assign offset = 3'(i) - u_model.fl_rd_r;
+
+    a_fl_tag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (5'(offset) < fl_level) |->
+                     (u_model.fl_r[i].hdr == i_tq[i].hdr) && (u_model.fl_r[i].ring == i_tq[i].ring))
+    else $error("tba_rxdma: burst in flight %0d not the tag FIFO's", i);
+  end
+
+  for (genvar r = 0; r < N_RING; r++) begin : g_lem_slot
+    slot_phase_e           phase;
+    logic                  busy;
+    logic                  held_new;
+    logic                  addr_wait;
+    logic [     N_ANT-1:0] done_exp;
+    logic [           4:0] cq_cnt;
+    logic [           4:0] fl_cnt;
+    logic [           4:0] hdr_cnt;
+    logic                  aw_wait_data;
+    logic [AXI_ADDR_W-1:0] stride;
+    logic [AXI_ADDR_W-1:0] slot_exp;
+    logic [AXI_ADDR_W-1:0] blk_exp;
+    logic [  AXI_ADDR_W:0] left_end;
+    logic [           2:0] cq_pos;
+    logic [           2:0] fl_pos;
+    logic [           2:0] tq_pos;
+
+    assign phase        = slot_phase_e'(i_phase[r]);
+    assign busy         = (i_in_state >= IN_ADDR) && (i_in_state <= IN_STREAM) &&
+                          (i_in_ring == RING_W'(r));
+    assign held_new     = ((i_in_state == IN_CALC) || (i_in_state == IN_DECIDE)) &&
+                          (i_in_ring == RING_W'(r));
+    assign addr_wait    = (i_in_state == IN_ADDR) && (i_in_ring == RING_W'(r)) && in_first;
+    assign done_exp     = 4'((5'd1 << (busy ? i_blk_ant : i_fill_ant[r])) - 5'd1);
+    assign stride       = AXI_ADDR_W'(i_ring_cfg[r].slot_stride);
+    assign slot_exp     = i_ring_cfg[r].base + AXI_ADDR_W'(idx[r]) * stride;
+    assign blk_exp      = u_model.slot_addr_r[r] + AXI_ADDR_W'(HDR_BYTES) +
+                          AXI_ADDR_W'(i_ring_cfg[r].block_stride) * AXI_ADDR_W'(i_blk_ant);
+    assign left_end     = (AXI_ADDR_W + 1)'(i_in_addr) +
+                          (((AXI_ADDR_W + 1)'(i_in_left) +
+                            ((i_in_state == IN_STREAM) ? (AXI_ADDR_W + 1)'(i_in_cnt) : '0)) << 4);
+    assign aw_wait_data = u_model.aw_wait_r && !u_model.aw_hdr_r &&
+                          (u_model.aw_ring_r == RING_W'(r));
+
+    always_comb begin
+      cq_cnt  = '0;
+      fl_cnt  = '0;
+      hdr_cnt = '0;
+      for (int unsigned k = 0; k < 8; k++) begin
+        cq_pos = u_model.cq_rd_r + 3'(k);
+        fl_pos = u_model.fl_rd_r + 3'(k);
+        tq_pos = i_tq_rd + 3'(k);
+        if ((5'(k) < cq_level) && (u_model.cq_r[cq_pos].ring == RING_W'(r))) begin
+          cq_cnt = cq_cnt + 1'b1;
+        end
+        if ((5'(k) < fl_level) && !u_model.fl_r[fl_pos].hdr &&
+            (u_model.fl_r[fl_pos].ring == RING_W'(r))) begin
+          fl_cnt = fl_cnt + 1'b1;
+        end
+        if ((4'(k) < i_out_cnt) && i_tq[tq_pos].hdr && (i_tq[tq_pos].ring == RING_W'(r))) begin
+          hdr_cnt = hdr_cnt + 1'b1;
+        end
+      end
+    end
+
+    // bursts owed by the ring and its one header
+    a_fresh_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !live_r |-> (phase == SL_IDLE) && (i_ring_state[r] == RXR_STOPPED) &&
+                     (i_ring_prod[r] == '0) && (pend[r] == '0) && (i_ring_pend[r] == '0))
+    else $error("tba_rxdma: ring %0d not fresh in the first cycle out of reset", r);
+
+    a_pend :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (i_ring_pend[r] == pend[r]) &&
+                     (pend[r] == cq_cnt + 5'(aw_wait_data) + fl_cnt))
+    else $error("tba_rxdma: ring %0d owes %0d data responses, %0d counted", r, i_ring_pend[r],
+                pend[r]);
+
+    a_hdr_cnt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_cnt == 5'(phase == SL_HDR))
+    else $error("tba_rxdma: ring %0d has %0d headers in flight", r, hdr_cnt);
+
+    // model slot against the ring phase
+    a_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (phase == SL_IDLE) |-> (pend[r] == '0) && (!open[r] || dead[r]))
+    else $error("tba_rxdma: ring %0d idle with a slot open", r);
+
+    a_fill :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (phase == SL_FILL) |->
+                     open[r] && !dead[r] && !hdr_sent[r] && i_fill_keep[r] &&
+                     (u_model.done_r[r] == done_exp) &&
+                     (busy || (i_fill_open[r] && (i_fill_ant[r] != '0))))
+    else $error("tba_rxdma: ring %0d filling, model slot disagrees", r);
+
+    a_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (phase == SL_WAIT) |-> open[r] && !dead[r] && !hdr_sent[r] && complete[r])
+    else $error("tba_rxdma: ring %0d waiting, model slot disagrees", r);
+
+    a_hdr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (phase == SL_HDR) |->
+                     open[r] && !dead[r] && complete[r] && (pend[r] == '0) &&
+                     (hdr_sent[r] != (aw_new_hdr && (tq_last.ring == RING_W'(r)))))
+    else $error("tba_rxdma: ring %0d header out, model slot disagrees", r);
+
+    a_dead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase == SL_DRAIN) |-> open[r] && dead[r])
+    else $error("tba_rxdma: ring %0d draining, model slot not cut", r);
+
+    a_stopped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     ((i_ring_state[r] == RXR_STOPPED) || (i_ring_state[r] == RXR_ERROR)) |->
+                     (phase == SL_IDLE))
+    else $error("tba_rxdma: ring %0d stopped with a slot in progress", r);
+
+    a_tag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (phase != SL_IDLE) |-> (i_tag_prach[r] == (r >= 2)))
+    else $error("tba_rxdma: ring %0d slot of the wrong kind", r);
+
+    // packer's antenna order against the ring's fill state
+    a_fill_ant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_fill_open[r] |-> (i_fill_ant[r] != '0))
+    else $error("tba_rxdma: ring %0d expects antenna 0 inside a slot", r);
+
+    a_ant_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     held_new |->
+                     ((ant_exp_r[r] == i_blk_ant + 1'b1) &&
+                      (in_first || (i_fill_open[r] && (i_blk_ant == i_fill_ant[r])))) ||
+                     ((ant_exp_r[r] == '0) && !i_fill_open[r]))
+    else $error("tba_rxdma: ring %0d block of antenna %0d out of order", r, i_blk_ant);
+
+    a_ant_next :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !held_new |->
+                     (ant_exp_r[r] == '0) || (i_fill_open[r] && (ant_exp_r[r] == i_fill_ant[r])))
+    else $error("tba_rxdma: ring %0d expects antenna %0d, packer %0d", r, i_fill_ant[r],
+                ant_exp_r[r]);
+
+    // producer index and slot address
+    // Settings may change while a ring is stopped, so these two hold only
+    // while it runs or has a slot in progress.
+    a_prod :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     ((i_ring_state[r] == RXR_RUNNING) || (i_ring_state[r] == RXR_STOPPING)) |->
+                     (11'(i_ring_prod[r]) < i_ring_cfg[r].slots))
+    else $error("tba_rxdma: ring %0d PROD %0d beyond SLOTS", r, i_ring_prod[r]);
+
+    a_idx :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (open[r] && !dead[r]) |-> (idx[r] == i_ring_prod[r]))
+    else $error("tba_rxdma: ring %0d slot %0d open at PROD %0d", r, idx[r], i_ring_prod[r]);
+
+    a_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) open[r] |-> u_model.addr_known_r[r])
+    else $error("tba_rxdma: ring %0d slot open without an address", r);
+
+    a_slot_model :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (u_model.addr_known_r[r] && (phase != SL_IDLE)) |->
+                     (11'(idx[r]) < i_ring_cfg[r].slots) && (u_model.slot_addr_r[r] == slot_exp))
+    else $error("tba_rxdma: ring %0d model slot address off", r);
+
+    a_slot_ring :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     ((phase == SL_WAIT) || (phase == SL_HDR) || ((phase == SL_FILL) && !addr_wait)) |->
+                     (i_ring_slot_addr[r] == u_model.slot_addr_r[r]))
+    else $error("tba_rxdma: ring %0d slot address %h, model %h", r, i_ring_slot_addr[r],
+                u_model.slot_addr_r[r]);
+
+    a_mul_op :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     addr_wait |-> (i_prod_op == i_ring_prod[r]) &&
+                     (i_base_op == i_ring_cfg[r].base) &&
+                     (i_ss_op == i_ring_cfg[r].slot_stride[STRIDE_W-1:6]))
+    else $error("tba_rxdma: ring %0d slot address operands off", r);
+
+    a_mul_part :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (addr_wait && (i_addr_step[4:1] != '0)) |->
+                     (i_pp_lo == 17'(i_ring_prod[r]) * 17'(i_ss_op[6:0])) &&
+                     (i_pp_hi == 17'(i_ring_prod[r]) * 17'(i_ss_op[13:7])))
+    else $error("tba_rxdma: ring %0d partial products off", r);
+
+    a_mul :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (addr_wait && (i_addr_step[4:2] != '0)) |->
+                     (i_mul == 24'(i_ring_prod[r]) * 24'(i_ss_op)))
+    else $error("tba_rxdma: ring %0d slot product off", r);
+
+    a_slot_new :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (addr_wait && (i_addr_step[4:3] != '0)) |->
+                     (i_new_slot_addr == u_model.slot_addr_r[r]))
+    else $error("tba_rxdma: ring %0d new slot address %h, model %h", r, i_new_slot_addr,
+                u_model.slot_addr_r[r]);
+
+    a_blk_ant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (busy && (i_in_state == IN_ADDR)) |->
+                     (AXI_ADDR_W'(i_bs_ant) == blk_exp - u_model.slot_addr_r[r] - AXI_ADDR_W'(HDR_BYTES)))
+    else $error("tba_rxdma: ring %0d antenna offset off", r);
+
+    a_blk_off :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (busy && (i_in_state == IN_ADDR) && (i_addr_step[4:1] != '0)) |->
+                     (AXI_ADDR_W'(i_off) == blk_exp - u_model.slot_addr_r[r]))
+    else $error("tba_rxdma: ring %0d block offset off", r);
+
+    a_open_addr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (busy && (i_in_state == IN_ADDR) && !in_first) |->
+                     (i_open_addr == u_model.slot_addr_r[r]))
+    else $error("tba_rxdma: ring %0d open slot address off", r);
+
+    a_blk_addr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (busy && (i_in_state == IN_ADDR) &&
+                      (in_first ? i_addr_step[4] : (i_addr_step[4:2] != '0))) |->
+                     (i_blk_addr == blk_exp))
+    else $error("tba_rxdma: ring %0d block address %h, %h expected", r, i_blk_addr, blk_exp);
+
+    a_in_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (busy && (i_in_state != IN_ADDR)) |->
+                     (i_in_addr >= u_model.slot_addr_r[r] + AXI_ADDR_W'(HDR_BYTES)) &&
+                     (left_end <= (AXI_ADDR_W + 1)'(u_model.slot_addr_r[r] + stride)))
+    else $error("tba_rxdma: ring %0d block runs past its slot", r);
+
+    a_aw_hdr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (aw_new_hdr && (tq_last.ring == RING_W'(r))) |->
+                     (phase == SL_HDR) && (i_awaddr == u_model.slot_addr_r[r]) &&
+                     (i_awlen == 8'(HDR_BEATS - 1)))
+    else $error("tba_rxdma: ring %0d header address %h, model %h", r, i_awaddr,
+                u_model.slot_addr_r[r]);
+
+    // header error: the ring leaves ERROR only on a rise the model saw
+    a_run_prev :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) u_model.run_prev_r[r] == i_run_d[r][0])
+    else $error("tba_rxdma: ring %0d run level history off", r);
+
+    a_halt :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     halted[r] |-> (i_ring_state[r] == RXR_ERROR))
+    else $error("tba_rxdma: ring %0d out of ERROR before a run rise", r);
+
+    a_halt_rise :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (halted[r] && (i_err_age[r] != '0)) |-> !(i_run_d[r][0] && !i_run_d[r][1]))
+    else $error("tba_rxdma: ring %0d halted over a run rise", r);
+
+    a_halt_seen :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (halted[r] && i_err_age[r][1]) |-> !(i_run_d[r][1] && !i_run_seen[r]))
+    else $error("tba_rxdma: ring %0d halted over a delayed run rise", r);
+  end
 
 endmodule
