@@ -514,6 +514,7 @@ module tba_rxdma_fv
   // They tie the model's slots, queues and run edges to the ring phases, the
   // burst queue and the tag FIFO, for the order properties proved by
   // induction.
+
   // product of a stride field and a slot index below SLOTS_MAX
   function automatic logic [23:0] times_idx(logic [13:0] value, logic [RX_RING_IDX_W-1:0] index);
     return (index == '0) ? '0 : (index == 10'd1) ? 24'(value) : (24'(value) << 1);
@@ -557,9 +558,9 @@ module tba_rxdma_fv
 
   // committed bursts against the burst queue and the address register
   for (genvar i = 0; i < 8; i++) begin : g_lem_cq
-    logic   [2:0] offset;
-    logic   [1:0] bq_pos;
-    burst_t       entry;
+    logic   [           2:0] offset;
+    logic   [           1:0] bq_pos;
+    burst_t                  entry;
     logic   [AXI_ADDR_W-1:0] slot_base;
     logic   [AXI_ADDR_W-1:0] slot_end;
 
@@ -605,6 +606,7 @@ module tba_rxdma_fv
     end
   end
 
+  // slots of each ring
   for (genvar r = 0; r < N_RING; r++) begin : g_lem_slot
     slot_phase_e           phase;
     rx_ring_state_e        ring_state;
@@ -640,8 +642,9 @@ module tba_rxdma_fv
     assign blk_exp    = u_model.slot_addr_r[r] + AXI_ADDR_W'(HDR_BYTES) +
                         AXI_ADDR_W'(times_ant(i_ring_cfg[r].block_stride, u_dut.u_in.ant));
     assign left_end   = (AXI_ADDR_W + 1)'(u_dut.u_in.addr_r) +
-                          (((AXI_ADDR_W + 1)'(u_dut.u_in.left_r) +
-                            ((in_state == IN_STREAM) ? (AXI_ADDR_W + 1)'(u_dut.u_in.cnt_r) : '0)) << 4);
+                        (((AXI_ADDR_W + 1)'(u_dut.u_in.left_r) +
+                          ((in_state == IN_STREAM) ? (AXI_ADDR_W + 1)'(u_dut.u_in.cnt_r) : '0))
+                         << 4);
     assign aw_wait_data = u_model.aw_wait_r && !u_model.aw_hdr_r &&
                           (u_model.aw_ring_r == RING_W'(r));
 
@@ -696,7 +699,7 @@ module tba_rxdma_fv
           assert (open[r] && !dead[r] && complete[r] && (pend[r] == '0) &&
                   (hdr_sent[r] != (aw_new_hdr && (tq_last.ring == RING_W'(r)))));
         end
-        if (phase == SL_DRAIN) h_drain : assert (open[r] && dead[r]);
+        if (phase == SL_DRAIN) h_dead : assert (open[r] && dead[r]);
         if ((ring_state == RXR_STOPPED) || (ring_state == RXR_ERROR)) begin
           h_stopped : assert (phase == SL_IDLE);
         end
@@ -733,7 +736,8 @@ module tba_rxdma_fv
         end
         if (addr_wait) begin
           h_mul_op :
-          assert ((u_dut.u_in.prod_op_r == prod[r]) && (u_dut.u_in.base_op_r == i_ring_cfg[r].base) &&
+          assert ((u_dut.u_in.prod_op_r == prod[r]) &&
+                  (u_dut.u_in.base_op_r == i_ring_cfg[r].base) &&
                   (u_dut.u_in.ss_op_r == i_ring_cfg[r].slot_stride[STRIDE_W-1:6]));
           if (u_dut.u_in.addr_step_r[4:1] != '0) begin
             h_mul_part :
@@ -757,7 +761,8 @@ module tba_rxdma_fv
           if (!u_dut.u_in.first) begin
             h_open_addr : assert (u_dut.u_in.open_addr_r == u_model.slot_addr_r[r]);
           end
-          if (u_dut.u_in.first ? u_dut.u_in.addr_step_r[4] : (u_dut.u_in.addr_step_r[4:2] != '0)) begin
+          if (u_dut.u_in.first ? u_dut.u_in.addr_step_r[4] :
+                                 (u_dut.u_in.addr_step_r[4:2] != '0)) begin
             h_blk_addr : assert (u_dut.u_in.blk_addr_r == blk_exp);
           end
         end

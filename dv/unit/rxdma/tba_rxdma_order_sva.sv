@@ -552,7 +552,8 @@ module tba_rxdma_order_sva
     else $error("tba_rxdma: ring %0d header out, model slot disagrees", r);
 
     a_dead :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase == SL_DRAIN) |-> open[r] && dead[r])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (phase == SL_DRAIN) |-> open[r] && dead[r])
     else $error("tba_rxdma: ring %0d draining, model slot not cut", r);
 
     a_stopped :
@@ -613,7 +614,8 @@ module tba_rxdma_order_sva
 
     a_slot_ring :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     ((phase == SL_WAIT) || (phase == SL_HDR) || ((phase == SL_FILL) && !addr_wait)) |->
+                     ((phase == SL_WAIT) || (phase == SL_HDR) ||
+                      ((phase == SL_FILL) && !addr_wait)) |->
                      (i_ring_slot_addr[r] == u_model.slot_addr_r[r]))
     else $error("tba_rxdma: ring %0d slot address %h, model %h", r, i_ring_slot_addr[r],
                 u_model.slot_addr_r[r]);
@@ -648,7 +650,8 @@ module tba_rxdma_order_sva
     a_blk_ant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      (busy && (i_in_state == IN_ADDR)) |->
-                     (AXI_ADDR_W'(i_bs_ant) == blk_exp - u_model.slot_addr_r[r] - AXI_ADDR_W'(HDR_BYTES)))
+                     (AXI_ADDR_W'(i_bs_ant) ==
+                      blk_exp - u_model.slot_addr_r[r] - AXI_ADDR_W'(HDR_BYTES)))
     else $error("tba_rxdma: ring %0d antenna offset off", r);
 
     a_blk_off :
