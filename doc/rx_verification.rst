@@ -207,7 +207,14 @@ The sizes are cut down as follows. Symbol blocks have 1 or 2 RBs (2 to 6
 beats), and PRACH blocks are lost, so the PRACH rings make slots with headers
 only. Each ring has two or three slots, strides up to 8 KiB in multiples of
 64 bytes, a base below 4 GiB and at least 24 KiB below the next ring's, and
-a consumer index below SLOTS. The settings do not change after reset, and
+a consumer index below SLOTS. Each ring's slot stride is also at least
+160 bytes (the header and the proof's largest block of 96 bytes) more than
+three block strides. Two things call for this. The ring's second size
+check passes settings in which 64 + 3 x BLOCK_STRIDE exceeds SLOT_STRIDE
+(a fault, reported below), and the proof lets a later antenna carry more
+beats than the first, which the packer never does. Either way a block could
+run past its slot, and the lemma that keeps every committed burst inside its
+slot would not hold. The settings do not change after reset, and
 the reset is applied once, in the first cycle. The write buffer's RAM and
 its output registers and the W data register are cut out, since no property
 reads data. The antenna count, the ring count, the queue depths and the
@@ -221,20 +228,18 @@ Results of ``make formal-rxdma``, whose three tasks run side by side:
    * - task
      - result
      - wall time
-   * - ``prove``, k-induction at depth 5
-     - PASS, unbounded, for the AXI write rules only (``p_w_burst``,
-       ``p_w_last``, ``p_burst_4k``, ``p_w_strb``, ``p_in_flight``,
-       ``p_bready``, ``p_reset_quiet``). ``p_aw_fields`` holds by
+   * - ``prove``, induction (k = 1) with lemmas
+     - PASS, unbounded, for every property but ``p_drain`` and
+       ``p_drain_bound``, and for every lemma. ``p_aw_fields`` holds by
        construction, since the fields are constants.
-     - 4 s
-   * - ``bmc`` (``abc bmc3``), depth 28
-     - PASS, every property through step 28. Before the restart fix below,
-       ``p_err_quiet`` failed at step 27.
-     - 234 to 250 s
+     - 147 to 153 s
+   * - ``bmc`` (``abc bmc3``), depth 24
+     - PASS, ``p_drain`` and ``p_drain_bound`` through step 24
+     - 38 to 61 s
    * - ``cover``, depth 28
      - PASS, 3 of 3 reached: a flush drained with bursts owed at its start
        (step 21), a header error stop and a published slot (step 26)
-     - 48 s
+     - 53 to 73 s
 
 The bounded check found one fault of the RTL, since fixed:
 
@@ -278,73 +283,169 @@ restart rule (any rise of the delayed run level) on a copy of the RTL, 15
 of the 20 cases fail, the first with the ring running two cycles after the
 response.
 
-The whole target takes 274 to 291 s of CPU, above the three minutes we aim
-for in CI, nearly all of it in ``bmc``. The induction of the AXI rules needs
-lemmas (``h_*`` in the harness): the model's address, W and response queues
-against the AXI engine's tag FIFO, W sequence and burst count, the W beat
-count, the shape of every queued burst and of the intake's burst in
-progress, the held block record, and the intake's block against its ring's
-fill state and slot address. The header order, PROD, header error and drain
-properties are bounded only. Their induction needs lemmas that tie the
-model's slots to the ring phases and the tag FIFO entries, which are not
-written. Without them k-induction at depth 12 fails in its induction step
-from states the design cannot reach, and a PDR run (``abc pdr``) proved 8
-of the 47 assertions in 7 minutes and was stopped. Depth 28 reaches the
-first published slot of a ring, so a second slot of one ring, a full ring
-and nine bursts in flight lie beyond it. The budget of ``p_drain`` is checked only for the work that
-can be owed within that depth.
+The whole target takes 182 to 203 s of CPU and 148 to 154 s of wall time
+(two runs on a machine busy with other jobs), most of it in ``prove``. The
+lemmas (``h_*`` in the harness) are proved in the same run as the
+properties. Those of the AXI rules tie the model's address, W and response
+queues to the AXI engine's tag FIFO, W sequence and burst count, and bound
+the W beat count, the shape of every queued burst and of the intake's burst
+in progress, the held block record, and the intake's block against its
+ring's fill state and slot address. The order properties rest on these
+and on the following:
 
-To check that each property can fail we ran the bounded check on copies of
-the RTL with one line changed, and the changes to the AXI engine and the
-intake also against ``prove``:
+- Queues. The model's committed bursts are the burst queue's entries in
+  order, behind the address register's burst in the cycle it is first
+  presented (``h_cq_level``, ``h_cq_aw``, ``h_cq_bq``), and each lies
+  inside the current slot of its ring (``h_cq_slot``). The bursts in flight
+  carry the tag FIFO's header bit and ring (``h_fl_tag``), and a held
+  address is the tag FIFO's last entry (``h_aw_wait``).
+- Counts. Each ring's PEND equals the model's count, which is the sum of
+  the ring's data bursts committed, held in the address register and in
+  flight (``h_pend``). The tag FIFO holds a header of a ring exactly while
+  the ring is in SL_HDR (``h_hdr_cnt``).
+- Phases. The model's slot follows the ring phase, with the antennas done
+  against the fill counter (``h_idle``, ``h_fill``, ``h_wait``, ``h_hdr``,
+  ``h_dead``), a STOPPED or ERROR ring has no slot (``h_stopped``), and a
+  slot's kind matches its ring (``h_tag``). The packer's next antenna
+  agrees with the ring's fill counter and the held block (``h_fill_ant``,
+  ``h_ant_held``, ``h_ant_next``).
+- Addresses. PROD stays below SLOTS, an open slot's index is PROD, and the
+  model's slot address is BASE + index x SLOT_STRIDE (``h_prod``,
+  ``h_idx``, ``h_known``, ``h_slot_model``). The ring's slot address, each
+  stage of the intake's address pipeline and the block in progress agree
+  with it (``h_slot_ring``, ``h_mul_op``, ``h_mul_part``, ``h_mul``,
+  ``h_slot_new``, ``h_blk_ant``, ``h_blk_off``, ``h_open_addr``,
+  ``h_blk_addr``, ``h_in_slot``), and a header in the address register
+  carries its ring's slot address (``h_aw_hdr``).
+- Run edges. The model's last run level is the ring's first delay stage
+  (``h_run_prev``). A halted ring is in ERROR (``h_halt``), and once its
+  error is one or two cycles old no rise waits in the ring's delay stages
+  (``h_halt_rise``, ``h_halt_seen``), so the ring never restarts on a rise
+  the model has not seen.
+- Reset. In the first cycle out of reset the queues are empty and every
+  ring is STOPPED and idle (``h_fresh``, ``h_fresh_ring``).
+
+With these, plain induction closes. It first closed at depth 6, with
+about 240 s of CPU for ``prove`` alone. The lemmas on the stages of the
+intake's address pipeline brought it to depth 3 (about 190 s) and then to
+depth 1 (about 140 s).
+
+``p_drain`` and ``p_drain_bound`` stay bounded. Their induction needs the
+work owed in a flush bounded by the write buffer's level and the W
+register, and a measure of that work that falls in every owned flush
+cycle. These lemmas are not written. With both properties in the
+induction, the step fails on ``p_drain_bound`` at k = 1 and k = 4, and on
+``p_drain`` at k = 1 with ``p_drain_bound`` left out. The bounded check
+runs to depth 24 rather than 28 to stay within the CI budget, since these
+two properties alone took over 80 s to reach step 24 at depth 28 on a
+loaded machine. Depth 24 still reaches a flush drained with bursts owed at
+its start (the cover's step 21), but the budget of ``p_drain`` is checked
+only for the work that can be owed within that depth.
+
+To check that each property and lemma can still fail, we planted one-line
+changes in copies of the RTL and ran ``prove`` and the 18 runs of
+``tb_rxdma`` (in the team's simulator, with the checker bound) on each. A
+failure of ``prove`` is one of its induction step, since the base case at
+k = 1 covers the first cycle only. The simulation column gives the runs
+that fail and the checker's first assertions, with their cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - change
-     - property that fails first, step
+     - ``prove``: assertions that fail
+     - ``tb_rxdma``: runs failed, checker's first assertions
    * - header asked for without waiting for the data responses
-     - ``p_hdr_after_data``, 23
+     - ``h_hdr``, ``p_hdr_after_data``
+     - 18 of 18, ``a_hdr`` and ``a_hdr_after_data`` together (cycle 444
+       of ``err_run_race``)
    * - PROD advanced by a header error response too
-     - ``p_err_stop`` and ``p_prod_hold``, 26
+     - ``p_err_stop``, ``p_prod_hold``
+     - 3, ``a_err_stop`` and ``a_prod_hold`` (cycle 650)
    * - PROD advanced by two on a header OKAY
-     - ``p_prod_step``, 26
+     - ``p_prod_step``
+     - 18, ``a_prod_step`` (cycle 32 of ``wrap``), then ``a_prod`` and
+       ``a_slot_model``
    * - header error leaves the ring STOPPED instead of ERROR
-     - ``p_err_stop``, 26
-   * - bursts not split at the 4 KiB boundary
-     - ``p_burst_4k``, 18, and in ``prove`` the induction fails on
-       ``h_in_len``
-   * - W sequence started with no burst loaded
-     - ``p_w_burst``, 2, also in the base case of ``prove``
-   * - WLAST on the first beat of every burst
-     - ``p_w_last``, 16, and in ``prove`` the induction fails on ``p_w_last``
+     - ``h_halt``, ``p_err_stop``
+     - 3, ``a_halt`` and ``a_err_stop`` together (cycle 650)
    * - slot in DRAIN asks for its header
-     - ``p_hdr_after_data``, 7
+     - ``h_aw_hdr``, ``h_hdr_cnt``, ``p_hdr_after_data``
+     - 2, ``a_aw_hdr``, ``a_hdr_cnt``, ``a_hdr_after_data`` and ``a_drain``
+       together (cycle 854 of ``flush_s2``)
    * - intake commits bursts during a flush
-     - ``p_drain``, 14
+     - none, ``prove`` passes. ``bmc`` fails on ``p_drain`` at step 14.
+     - 2, ``a_drain`` in ``flush_s2`` (cycle 33,709). ``flush_s1`` fails
+       only by the testbench's idle check.
+   * - ERROR left on any rise of the delayed run level (the restart rule
+       before the fix)
+     - ``h_halt``
+     - 1, ``a_halt`` in ``err_run_race`` (cycle 651), ``a_err_quiet`` at
+       cycle 2,349
+   * - bursts not split at the 4 KiB boundary
+     - ``h_in_len``
+     - 17, ``a_burst_4k``
+   * - W sequence started with no burst loaded
+     - ``h_w_valid``, ``p_w_burst``
+     - 18, the checker in 15 with ``a_w_burst``
+   * - WLAST on the first beat of every burst
+     - ``h_w_idx_end``, ``h_w_valid``, ``h_wq_ptr``, ``p_w_last``
+     - 18, ``a_w_last``
    * - nine bursts allowed in flight
-     - not reached by depth 28. In ``prove`` the induction fails on
-       ``h_levels``, the bound of bursts in flight, and simulation catches
-       it (below).
+     - ``h_fl_tag``, ``h_levels``
+     - 5, ``a_fl_tag`` one cycle before ``a_in_flight``
+   * - header tagged with the queued data burst's ring
+     - ``h_hdr``, ``h_hdr_cnt``, ``h_aw_hdr``
+     - 17, ``a_hdr`` and ``a_hdr_cnt`` (cycle 25 of ``wrap``), then
+       ``a_prod_step``
+   * - PEND not lowered by data responses
+     - ``h_pend``
+     - 18, ``a_pend`` only. No property fails, since the ring then never
+       asks for its header.
 
-The other properties
-(``p_one_slot``, ``p_no_stray``, ``p_b_data_known``, ``p_hdr_slot``,
-``p_prod_clear``, ``p_publish_sf``, ``p_publish_prach``, ``p_drain_bound``,
-``p_aw_fields``, ``p_w_strb``, ``p_queues``, ``p_bready`` and
-``p_reset_quiet``) were not the first to fail under any of these changes.
+Of the properties, ``p_one_slot``, ``p_no_stray``, ``p_b_data_known``,
+``p_hdr_slot``, ``p_prod_clear``, ``p_publish_sf``, ``p_publish_prach``,
+``p_drain_bound``, ``p_aw_fields``, ``p_w_strb``, ``p_queues``,
+``p_bready`` and ``p_reset_quiet`` were not the first to fail under any of
+these changes.
+
+The induction work also found a fault of the RTL, not fixed:
+
+- Stimulus: a running ring whose settings give 64 + 3 x BLOCK_STRIDE >
+  SLOT_STRIDE and a first block whose padded size Dp is at most
+  BLOCK_STRIDE, for example SLOT_STRIDE = 64, BLOCK_STRIDE = 8,192 and
+  Dp = 96.
+- Expected: the slot is refused with ``slot_size``, by the third slot check
+  in section Rings of the receive block interface specification.
+- Seen: the ring forms the limit SLOT_STRIDE - 64 - 3 x BLOCK_STRIDE as a
+  signed value and compares it with the zero-extended Dp, which makes the
+  comparison unsigned. A negative limit passes every Dp, the slot opens and
+  its blocks are written past it. A cover on a copy of the harness without
+  the restriction on the settings reaches such a slot start at step 4 with
+  the example above. No run exercises the case. The checker's
+  ``a_in_slot``, which keeps every block inside its slot, fired in none of
+  the runs above.
 
 Every property also runs as a concurrent assertion in simulation. The
 checker ``tba_rxdma_order_sva`` (in ``dv/unit/rxdma``) instantiates the same
-model, is bound to ``tba_rxdma`` by ``dv/rxtop/tba_rx_binds.sv`` in the
-top-level testbench and by ``dv/unit/rxdma/tba_rxdma_binds.sv`` in the unit
-testbench, and names each assertion ``a_`` where the harness has ``p_``.
-The induction lemmas are not carried over. It
-also asserts the assumptions above as ``a_env_blk_hold``,
-``a_env_blk_beats``, ``a_env_blk_order``, ``a_env_b_due`` and
-``a_env_bid``. The cut-down sizes are not assumed there. With the checker
-bound, the 17 runs of ``tb_rxdma`` before ``err_run_race`` and the ``tb_rx_top`` runs ``smoke``,
-``slverr_hdr``, ``slverr_data``, ``ring_full`` and ``relock`` pass in both
-simulators.
+model and is bound to ``tba_rxdma`` by one bind, which the unit and the
+top-level testbenches both compile. It names each assertion ``a_`` where the
+harness has ``p_``. The order lemmas run there too, each as ``a_``
+followed by the lemma's name without ``h_`` (``a_pend`` for ``h_pend``),
+fed from the AXI engine, the rings and the intake through the bind. The
+lemmas of the AXI rules are not carried over. Software may change a ring's
+settings while the ring is stopped, so ``a_prod`` holds only while the ring
+is RUNNING or STOPPING and ``a_slot_model`` only while the ring has a slot
+in progress. The checker also asserts the assumptions above as
+``a_env_blk_hold``, ``a_env_blk_beats``, ``a_env_blk_order``,
+``a_env_b_due`` and ``a_env_bid``. The cut-down sizes are not assumed
+there. With the checker
+bound, the 18 runs of ``tb_rxdma`` (the landing and release lists) and the
+``tb_rx_top`` runs ``smoke``, ``slverr_hdr``, ``slverr_data``, ``ring_full``
+and ``relock`` pass in both simulators.
+
+Before the order lemmas were in the checker, three changes were run in
+these tests:
 
 .. list-table::
    :header-rows: 1
