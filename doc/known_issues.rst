@@ -104,15 +104,17 @@ reason.
        would miss the target. The PRACH runs keep the stream gains at 0.9 to
        1.0 of their allowed maximum for that reason.
    * - Receive block's control proved only in part
-     - The write master's AXI write rules are proved by k-induction
-       (``formal/rxdma.sby``), but its header order, producer index steps,
-       header error stop and flush drain are checked to depth 28 only, which
-       reaches the first published slot of a ring. The bounded check found a
-       restart from ERROR on a run rise written just before a header error,
-       now fixed and run in ``tb_rxdma:err_run_race``. The scheduler's job
-       queues, admission rule and flush have no proof and are checked by
-       assertions in simulation. The write master's proof takes about 290 s
-       of CPU in CI.
+     - The write master's AXI write rules, header order, producer index
+       steps and header error stop are proved by induction
+       (``formal/rxdma.sby``), but its flush drain is checked to depth 24
+       only. The bounded check found a restart from ERROR on a run rise
+       written just before a header error, now fixed and run in
+       ``tb_rxdma:err_run_race``. The proof assumes settings with room for
+       a block after the last antenna's offset, since the ring's second
+       size check accepts a negative limit. The scheduler's job queues,
+       admission rule and flush have no proof and are checked by assertions
+       in simulation. The write master's proof takes about 180 to 200 s of
+       CPU in CI.
    * - PRACH slot latency not specified
      - The specification gives no bound from a PRACH sequence's last sample
        to its published slot. The PRACH runs wait the testbench's margin of

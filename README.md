@@ -154,7 +154,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
 | Line and branch coverage of the RTL of both blocks (unit and top-level runs of the landing list merged) | 94.1 % of lines (6,243 of 6,633), 94.9 % of branches (6,720 of 7,078), at least 90 % | `make coverage` |
 | Cover bins of the test plan | 127 of 130 hit in CI, the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
-| Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules proved by k-induction, and its header order, producer index steps, header error stop and flush drain checked to depth 28 only, which found a restart from ERROR on a run rise written just before a header error, since fixed (Receive block verification, Write master proof) | `make formal` |
+| Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction and its flush drain checked to depth 24 only. The bounded check found a restart from ERROR on a run rise written just before a header error, since fixed (Receive block verification, Write master proof) | `make formal` |
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
