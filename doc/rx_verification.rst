@@ -393,11 +393,12 @@ that fail and the checker's first assertions, with their cycle.
      - 18, ``a_w_last``
    * - nine bursts allowed in flight
      - ``h_fl_tag``, ``h_levels``
-     - 5, ``a_fl_tag`` one cycle before ``a_in_flight``
+     - 5, ``a_fl_tag`` first in three and ``a_in_flight`` with ``a_pend``
+       in two, each with the testbench's own count or a cycle after it
    * - header tagged with the queued data burst's ring
      - ``h_hdr``, ``h_hdr_cnt``, ``h_aw_hdr``
-     - 17, ``a_hdr`` and ``a_hdr_cnt`` (cycle 25 of ``wrap``), then
-       ``a_prod_step``
+     - 17, ``a_hdr`` and ``a_hdr_cnt``, with ``a_aw_hdr`` in most (cycle 25
+       of ``wrap``), then ``a_prod_step``
    * - PEND not lowered by data responses
      - ``h_pend``
      - 18, ``a_pend`` only. No property fails, since the ring then never
