@@ -12,5 +12,10 @@ dv/unit/rxdma/tba_rxdma_order_model.sv
 dv/unit/rxdma/tba_rxdma_order_sva.sv
 dv/unit/rxdma/tba_rxdma_binds.sv
 dv/rxtop/tba_rx_binds.sv
+dv/unit/rxsched/tba_rxsched_model.sv
+dv/unit/rxsched/tba_rxsched_sva.sv
+dv/unit/rxsched/tba_rxsched_admit_sva.sv
+dv/unit/rxsched/tba_rxsched_binds.sv
+dv/unit/rxsched/tba_rxsched_prach_binds.sv
 dv/rxtop/tba_rx_pool_watch.sv
 dv/rxtop/tb_rx_top.sv

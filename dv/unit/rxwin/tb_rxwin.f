@@ -10,4 +10,8 @@ rtl/tba_rxsched.sv
 rtl/tba_rx_pages.sv
 rtl/tba_rxwin.sv
 dv/rxtop/tba_rx_pool_sva.sv
+dv/unit/rxsched/tba_rxsched_model.sv
+dv/unit/rxsched/tba_rxsched_sva.sv
+dv/unit/rxsched/tba_rxsched_admit_sva.sv
+dv/unit/rxsched/tba_rxsched_binds.sv
 dv/unit/rxwin/tb_rxwin.sv
