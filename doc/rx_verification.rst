@@ -373,6 +373,190 @@ simulators.
      - none. The run passes, so the relock run does not cut a block in
        flight.
 
+Scheduler proof
+---------------
+
+``formal/rxsched.sby`` checks the receive scheduler ``tba_rxsched`` with its
+two job queues, output register and flush drain as they are in the RTL. The
+harness ``formal/tba_rxsched_fv.sv`` drives the pushes of the window and
+PRACH units, the tail flag, the FFT's ready and every page port freely within
+the assumptions below. A bookkeeping model, ``tba_rxsched_model`` (in
+``dv/unit/rxsched``), keeps the jobs of each kind in push order and follows
+them into the output register, to the FFT or into the drain. It reads
+signals inside the scheduler: the two loads of the output register, the drop
+of the drained job and the drain's page returns with their page. The
+properties also read the queue counts and pops, the output register's valid
+and the drain flag.
+
+The properties:
+
+- ``p_sym_queue`` and ``p_prach_queue``: each queue holds exactly the jobs the
+  model has waiting, never more than 16, and takes no push while full unless
+  its head leaves in that cycle. ``p_room``: ``o_sym_room`` and
+  ``o_prach_room`` are 16 less the jobs waiting in the cycle before.
+  ``p_live``: at most 17 jobs of a kind are held, the output register
+  included.
+- ``p_load``, ``p_out_held`` and ``p_job``: the output register is loaded only
+  from a kind with a job waiting, is valid exactly when the model holds a job
+  there, and offers the oldest job of its kind with its fields unchanged.
+  Since every job leaves the model once, by a hand-off or a drop, no job is
+  lost, duplicated or reordered within its kind. Symbol jobs are pushed in
+  the order their windows finish, so they go to the FFT in that order.
+- ``p_prach_behind_sym`` and ``p_prach_tail``: outside a flush drain, a PRACH
+  job is loaded only when no symbol job pushed before that cycle waits, and
+  not while ``i_sym_tail`` is high.
+- ``p_flush_quiet``: no job is offered in the cycle after a flush cycle.
+  ``p_hand_fresh``: no job the flush took goes to the FFT. ``p_drain_page``
+  and ``p_drop``: the drain returns the pages of the dropped job in list
+  order, none for a lost job, four for a PRACH job and eight for a symbol job,
+  and drops only jobs the flush took. ``p_flush_clean``: once the flush and
+  its drain are over, no job the flush took is held. A job is taken by a
+  flush if it was held in a flush cycle or pushed in one.
+
+The scheduler cannot tell records apart, so a record is seen as the four
+jobs the window unit pushes for it. With the properties above, each of these
+jobs reaches the FFT once or is dropped by a flush. That the window unit
+pushes exactly one job per stream of an admitted record is checked by
+``tb_rxwin``, not by this proof.
+
+Assumed of the neighbouring units:
+
+- the window unit promises the four entries of a record only while
+  ``o_sym_room`` less its open promises leaves four, pushes a job only
+  against an open promise and gives the promise back in the cycle after the
+  push. It sees the flush a cycle late and then drops every promise but that
+  of a push in that cycle. The PRACH unit does the same with
+  ``o_prach_room``, for one or two repetitions at once
+- symbol jobs carry ``prach`` = 0 and PRACH jobs ``prach`` = 1
+- a flush lasts four cycles or more (the timer gives 1,024) and ends only
+  after a cycle with ``o_busy`` low
+
+Nothing is assumed of the FFT's ready, the tail flag, the takes, the returns
+or the frees.
+
+The sizes are cut down as follows. The page allocator is cut out, so its
+ready, staged page and return ready are free inputs and the proof holds
+whatever it answers. Jobs are compared on ``prach``, ``lost``, the stream,
+two SFN bits and one bit of each page, because the scheduler only carries
+the other fields. The queue depths (16 each), the job width and the widths
+of the counts come from the packages and are full size. The reset is
+applied once, in the first cycle.
+
+Results of ``make formal-rxsched``, whose two tasks run side by side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - result
+     - wall time
+   * - ``prove``, k-induction at depth 2
+     - PASS, unbounded, every property
+     - 55 s (59 s of CPU)
+   * - ``cover``, depth 16
+     - PASS, 3 of 3 reached: a PRACH job waiting while a symbol job is
+       loaded (step 4), a symbol job handed to the FFT (step 5) and a flush
+       that drops a job with pages while two more are held (step 8)
+     - 13 s
+   * - ``bmc``, depth 12, run by name only
+     - PASS, every property through step 12
+     - 15 s
+
+The induction needs lemmas (``h_*`` in the harness): each queue's pointers,
+read register and register file against the model's jobs, the output
+register and drain index against the model, the job kinds of the model's
+entries, the idle flag, the flush marks against the drain, and each unit's
+open promises plus the waiting jobs within the depth. With the whole job
+compared, the induction step did not finish in 10 minutes and was stopped,
+so the compared fields were cut down as above. A bounded check deeper than
+12 steps is slow: depth 24 took 270 s of CPU with ``smtbmc bitwuzla``, and
+``abc bmc3`` did not finish it in 10 minutes.
+
+To check that each property can fail we ran the bounded check on copies of
+the RTL with one line changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - property that fails first, step
+   * - free symbol entries one too many
+     - ``p_room``, 2
+   * - queue count leaves out the head register
+     - ``p_sym_queue``, 4
+   * - symbol head not popped when the output register is loaded in the
+       cycle of a hand-off
+     - ``p_sym_queue``, 6
+   * - register file writes swapped between neighbouring entries
+     - ``p_drop``, 5
+   * - PRACH job loaded without the check of queued symbol jobs
+     - ``p_prach_behind_sym``, 4
+   * - PRACH job loaded in a window's tail
+     - ``p_prach_tail``, 4
+   * - hand-off taken during the drain
+     - ``p_drop``, 6
+   * - PRACH job drained with three pages
+     - ``p_drop``, 7
+   * - drain returns the page one slot on
+     - ``p_drain_page``, 5
+   * - job offered during the flush
+     - ``p_flush_quiet``, 5
+   * - idle flag leaves out the queued jobs
+     - ``p_drain_page``, 10
+   * - drain ends once the output register is empty, queued jobs left
+     - none. With the flush held until the scheduler is idle, the change
+       behaves the same.
+   * - no symbol job loaded during the drain
+     - none. The drain then never ends and the flush is held, which only a
+       liveness property would catch.
+
+``p_live``, ``p_load``, ``p_out_held``, ``p_job``, ``p_hand_fresh``,
+``p_prach_queue`` and ``p_flush_clean`` were not the first to fail under any
+of these changes.
+
+Every property also runs as a concurrent assertion in simulation. The
+checker ``tba_rxsched_sva`` (in ``dv/unit/rxsched``) instantiates the same
+model with the whole job compared, is bound to ``tba_rxsched`` by
+``dv/unit/rxsched/tba_rxsched_binds.sv`` in ``tb_rx_top`` and ``tb_rxwin``,
+and names each assertion ``a_`` where the harness has ``p_``. It also
+asserts the job kinds and the flush rules as ``a_env_sym_kind``,
+``a_env_prach_kind``, ``a_env_flush_hold`` and ``a_env_flush_end``. The
+admission checker ``tba_rxsched_admit_sva`` keeps the promise model of the
+harness and asserts it as ``a_env_admit`` and ``a_env_push``. It is bound to
+``tba_rxwin`` in both testbenches and to ``tba_prach`` in ``tb_rx_top`` only,
+since ``tb_rxwin`` pushes its PRACH jobs from a model without promises. With
+the checkers bound, the ``tb_rx_top`` runs ``smoke``, ``prach0``,
+``prach_skip``, ``prach_relock``, ``prach_relock_mid``, ``relock`` and
+``pool_high`` and the eleven runs of ``tb_rxwin`` pass in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - change
+     - run
+     - assertions that fire first
+   * - job offered during the flush
+     - ``tb_rx_top:relock``
+     - ``a_flush_quiet``
+   * - register file writes swapped between neighbouring entries
+     - ``tb_rx_top:smoke``
+     - ``a_job``
+   * - free symbol entries one too many
+     - ``tb_rxwin:stall``
+     - ``a_room``
+   * - PRACH job loaded without the check of queued symbol jobs
+     - ``tb_rxwin:prach_path``
+     - ``a_prach_behind_sym`` of the RTL and ``a_prach_behind_sym`` of the
+       checker, in one cycle
+   * - PRACH job loaded in a window's tail
+     - ``tb_rx_top:prach0``
+     - ``a_prach_not_in_tail`` of the RTL and ``a_prach_tail`` of the
+       checker, in one cycle
+   * - PRACH job loaded in a window's tail
+     - ``tb_rxwin:prach_path``
+     - none. The run passes and still counts 1,186 cycles with a PRACH job
+       held in a tail, so that count does not show the tail rule at work.
+
 Mutants
 -------
 
