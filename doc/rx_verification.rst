@@ -452,17 +452,18 @@ Results of ``make formal-rxsched``, whose two tasks run side by side:
      - wall time
    * - ``prove``, k-induction at depth 2
      - PASS, unbounded, every property
-     - 55 s (59 s of CPU)
+     - 55 to 67 s
    * - ``cover``, depth 16
      - PASS, 3 of 3 reached: a PRACH job waiting while a symbol job is
        loaded (step 4), a symbol job handed to the FFT (step 5) and a flush
        that drops a job with pages while two more are held (step 8)
-     - 13 s
+     - 13 to 17 s
    * - ``bmc``, depth 12, run by name only
      - PASS, every property through step 12
      - 15 s
 
-The induction needs lemmas (``h_*`` in the harness): each queue's pointers,
+The whole target takes 74 to 92 s of CPU, within the three minutes we aim
+for in CI. The induction needs lemmas (``h_*`` in the harness): each queue's pointers,
 read register and register file against the model's jobs, the output
 register and drain index against the model, the job kinds of the model's
 entries, the idle flag, the flush marks against the drain, and each unit's
@@ -537,7 +538,7 @@ the checkers bound, the ``tb_rx_top`` runs ``smoke``, ``prach0``,
      - assertions that fire first
    * - job offered during the flush
      - ``tb_rx_top:relock``
-     - ``a_flush_quiet``
+     - ``a_flush_quiet``, in both simulators
    * - register file writes swapped between neighbouring entries
      - ``tb_rx_top:smoke``
      - ``a_job``
