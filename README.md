@@ -113,7 +113,7 @@ the mutants, and last the coverage report:
 | `make elab` | the synthesis tool's design lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | the model self-tests, then the landing list (the `.tests` file beside each testbench) in the team's simulator and again in Verilator from a random initial state, with coverage counting |
 | `make coverage` | line and branch coverage of the RTL merged over the passing Verilator runs of the landing list, unit and top level, against 90 %, and the test plan's covergroup bins |
-| `make formal` | SymbiYosys proofs of the page allocator, the scheduler's progress and its hand-off to the CP unit, and the receive write master's AXI rules, with a bounded check of its slot order |
+| `make formal` | SymbiYosys proofs of the page allocator, the scheduler's progress and its hand-off to the CP unit, the receive scheduler's job queues, and the receive write master's AXI rules, with a bounded check of its slot order |
 | `make mutants` | the 46 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, and the four deliberate test bugs of `dv/mutants/test_bugs.tsv` against their tests |
 
 Tests come in two lists. The landing list, which `make ci` runs, holds
@@ -154,7 +154,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
 | Line and branch coverage of the RTL of both blocks (unit and top-level runs of the landing list merged) | 94.1 % of lines (6,243 of 6,633), 94.9 % of branches (6,720 of 7,078), at least 90 % | `make coverage` |
 | Cover bins of the test plan | 127 of 130 hit in CI, the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
-| Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules proved by k-induction, and its header order, producer index steps, header error stop and flush drain checked to depth 28 only, which found a restart from ERROR on a run rise written just before a header error, since fixed (Receive block verification, Write master proof) | `make formal` |
+| Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules proved by k-induction, and its header order, producer index steps, header error stop and flush drain checked to depth 28 only, which found a restart from ERROR on a run rise written just before a header error, since fixed (Receive block verification, Write master proof); the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order and flush drops proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation (Receive block verification, Scheduler proof) | `make formal` |
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
