@@ -114,13 +114,15 @@ module tba_rxsched_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(i_sym_count) <= RX_SYM_QUEUE) && (32'(i_sym_count) == 32'(sym_wait))
     && (!i_sym_push || (32'(i_sym_count) < RX_SYM_QUEUE) || i_sym_pop))
-  else $error("tba_rxsched: symbol queue holds %0d, %0d expected", i_sym_count, sym_wait);
+  else $error("tba_rxsched: symbol queue holds %0d, %0d expected", $sampled(i_sym_count),
+              $sampled(sym_wait));
 
   a_prach_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(i_prach_count) <= RX_PRACH_QUEUE) && (32'(i_prach_count) == 32'(prach_wait))
     && (!i_prach_push || (32'(i_prach_count) < RX_PRACH_QUEUE) || i_prach_pop))
-  else $error("tba_rxsched: PRACH queue holds %0d, %0d expected", i_prach_count, prach_wait);
+  else $error("tba_rxsched: PRACH queue holds %0d, %0d expected", $sampled(i_prach_count),
+              $sampled(prach_wait));
 
   a_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -129,16 +131,17 @@ module tba_rxsched_sva
   else
     $error(
         "tba_rxsched: free entries %0d and %0d against %0d and %0d queued",
-        i_sym_room,
-        i_prach_room,
-        sym_wait_d,
-        prach_wait_d
+        $sampled(i_sym_room),
+        $sampled(i_prach_room),
+        $sampled(sym_wait_d),
+        $sampled(prach_wait_d)
     );
 
   a_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (32'(sym_live) <= RX_SYM_QUEUE + 1) && (32'(prach_live) <= RX_PRACH_QUEUE + 1))
-  else $error("tba_rxsched: %0d symbol and %0d PRACH jobs held", sym_live, prach_live);
+  else $error("tba_rxsched: %0d symbol and %0d PRACH jobs held", $sampled(sym_live),
+              $sampled(prach_live));
 
   // ONE HAND-OFF PER PUSHED JOB, IN PUSH ORDER
   a_load :
@@ -149,7 +152,8 @@ module tba_rxsched_sva
 
   a_out_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_valid == out_held)
-  else $error("tba_rxsched: output register valid %0d, model %0d", i_out_valid, out_held);
+  else $error("tba_rxsched: output register valid %0d, model %0d", $sampled(i_out_valid),
+              $sampled(out_held));
 
   a_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -157,10 +161,10 @@ module tba_rxsched_sva
   else
     $error(
         "tba_rxsched: offered job stream %0d tag %0d.%0d.%0d is not the next of its kind",
-        i_job.stream,
-        i_job.sfn,
-        i_job.subframe,
-        i_job.symbol
+        $sampled(i_job.stream),
+        $sampled(i_job.sfn),
+        $sampled(i_job.subframe),
+        $sampled(i_job.symbol)
     );
 
   a_hand_fresh :
@@ -171,7 +175,7 @@ module tba_rxsched_sva
   a_prach_behind_sym :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_load_prach && !i_drain) |-> (sym_wait == '0))
-  else $error("tba_rxsched: PRACH job started with %0d symbol jobs waiting", sym_wait);
+  else $error("tba_rxsched: PRACH job started with %0d symbol jobs waiting", $sampled(sym_wait));
 
   a_prach_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_load_prach && !i_drain) |-> !i_sym_tail)
@@ -189,9 +193,9 @@ module tba_rxsched_sva
   else
     $error(
         "tba_rxsched: drain returned page %0d as return %0d of a job with %0d pages",
-        i_drain_page,
-        drain_cnt,
-        out_pages
+        $sampled(i_drain_page),
+        $sampled(drain_cnt),
+        $sampled(out_pages)
     );
 
   a_drop :
@@ -199,7 +203,9 @@ module tba_rxsched_sva
     i_drop |-> (out_held && out_doomed && ((drain_cnt + 5'(i_drain_ret)) == out_pages)))
   else
     $error(
-        "tba_rxsched: job dropped after %0d of its %0d pages, or not flushed", drain_cnt, out_pages
+        "tba_rxsched: job dropped after %0d of its %0d pages, or not flushed",
+        $sampled(drain_cnt),
+        $sampled(out_pages)
     );
 
   a_flush_clean :
