@@ -438,7 +438,8 @@ The sizes are cut down as follows. The page allocator is cut out, so its
 ready, staged page and return ready are free inputs and the proof holds
 whatever it answers. Jobs are compared on ``prach``, ``lost``, the stream,
 two SFN bits and one bit of each page, because the scheduler only carries
-the other fields. The queue depths (16 each), the job width and the widths
+the other fields. The allocator's free count and fewest-free figure are
+therefore not checked here. The queue depths (16 each), the job width and the widths
 of the counts come from the packages and are full size. The reset is
 applied once, in the first cycle.
 
@@ -553,6 +554,11 @@ the checkers bound, the ``tb_rx_top`` runs ``smoke``, ``prach0``,
      - ``tb_rx_top:prach0``
      - ``a_prach_not_in_tail`` of the RTL and ``a_prach_tail`` of the
        checker, in one cycle
+   * - window unit admits a record with three free entries beside its
+       promises
+     - ``tb_rxwin:stall``
+     - ``a_env_admit`` of the admission checker, before the queue overflows
+       and the queue's ``a_no_overflow`` fires
    * - PRACH job loaded in a window's tail
      - ``tb_rxwin:prach_path``
      - none. The run passes and still counts 1,186 cycles with a PRACH job
