@@ -439,9 +439,9 @@ ready, staged page and return ready are free inputs and the proof holds
 whatever it answers. Jobs are compared on ``prach``, ``lost``, the stream,
 two SFN bits and one bit of each page, because the scheduler only carries
 the other fields. The allocator's free count and fewest-free figure are
-therefore not checked here. The queue depths (16 each), the job width and the widths
-of the counts come from the packages and are full size. The reset is
-applied once, in the first cycle.
+therefore not checked here. The queue depths (16 each), the job width and
+the widths of the counts come from the packages and are full size. The
+reset is applied once, in the first cycle.
 
 Results of ``make formal-rxsched``, whose two tasks run side by side:
 
