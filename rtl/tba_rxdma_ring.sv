@@ -102,7 +102,9 @@ module tba_rxdma_ring
   assign prod_nxt = (prod_inc == i_cfg.slots) ? '0 : prod_inc[RX_RING_IDX_W-1:0];
   assign running  = (state_r == RXR_RUNNING);
   assign full     = (prod_nxt == i_cons);
-  assign size_bad = (STRIDE_W'(i_try_dpad) > bs_d_r) || (LIM_W'(i_try_dpad) > lim_r);
+  // The limit is negative when three block strides and the header pass the
+  // slot stride, so the data size is compared as a signed number
+  assign size_bad = (STRIDE_W'(i_try_dpad) > bs_d_r) || ($signed(LIM_W'(i_try_dpad)) > lim_r);
   assign o_accept = running && !full && !size_bad;
 
   logic evt_full_r;

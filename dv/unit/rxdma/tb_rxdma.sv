@@ -1300,6 +1300,26 @@ module tb_rxdma;
     consumer_on = 1'b0;
     check_counts("block stride");
     if (exp_size < 6) fail($sformatf("only %0d slot-size events", exp_size));
+    // slot stride below the header and three block strides, so the room left
+    // for the last block is negative and every slot of ring 0 is refused
+    begin
+      int pub0;
+      int size0;
+      wait_idle();
+      for (int r = 0; r < 2; r++) set_run(r, 1'b0);
+      check_states("stopped, short slot");
+      set_cfg(0, 8, 192, d, 3);
+      for (int r = 0; r < 2; r++) set_run(r, 1'b1);
+      pub0 = n_pub_ring[0];
+      size0 = exp_size;
+      consumer_on = 1'b1;
+      car_rb = '{6, 6};
+      traffic(2);
+      consumer_on = 1'b0;
+      check_counts("slot stride below three blocks");
+      if (n_pub_ring[0] != pub0) fail("slot published in a ring whose slot stride holds no block");
+      if (exp_size == size0) fail("no slot-size event for a slot stride below three blocks");
+    end
   endtask
 
   // Data errors everywhere, header errors on chosen slots with restart after clear
