@@ -94,15 +94,20 @@ reason.
        window growth at full scale with two full-scale carriers summed on
        one antenna (``win_table_full``), and a stage 1 switch while stage 0
        is bypassed (``cfr_switch_s1``). They run in ``make regress`` only.
-       The receive block's ``reconfig_ok`` (6 to 100 RBs at a real commit
-       with strides that hold) is a release run too, beside
-       ``reconfig_small`` and ``prach_x2`` in the landing list.
-   * - Receive block not laid out
-     - ``make pnr``, ``make equiv`` and the gate-level runs cover the downlink
-       units only. The receive block was synthesized at the slow corner
-       (``make synth``: 324,761 cells, +6 ps estimated setup slack) but not
-       placed and routed, not proved equal to its RTL, and not run at gate
-       level. A release must add its units to the layout flow.
+       The receive block's release runs are ``reconfig_ok`` (6 to 100 RBs
+       at a real commit with strides that hold), ``prach_x2_f3`` (format 3
+       in subframe 9 across the PRACH settings commit, where the landing
+       list's ``prach_x2`` draws format 1), the three frame-periodic runs
+       and ``tb_prach_occ:nosof`` (a frame start that never comes).
+   * - Receive block laid out unit by unit
+     - Every receive unit and the pool meet timing at both corners on their
+       own, and the whole-block synthesis estimate covers the paths between
+       units, but no path through two units is timed on a layout. Five units
+       have paths from an input port straight to an output port
+       (``tba_rx_timer`` from ``i_relock`` to ``o_locked``, ``tba_rxsched``
+       from ``i_free_valid`` to ``o_win_ret_ready``, and ``tba_rx_regs``,
+       ``tba_rxwin`` and ``tba_prach_occ`` from ``i_rst_n``), each with at
+       least 572 ps to spare in its own unit.
    * - Receive accuracy margin of PRACH
      - The PRACH bins reach 62.9 to 69.6 dB against the 60 dB target over
        the CI runs. Nothing in the PRACH path adds gain, so the 16-bit
@@ -113,14 +118,25 @@ reason.
      - The write master's AXI write rules, header order, producer index
        steps and header error stop are proved by induction
        (``formal/rxdma.sby``), but its flush drain is checked to depth 24
-       only. The bounded check found a restart from ERROR on a run rise
-       written just before a header error, now fixed and run in
-       ``tb_rxdma:err_run_race``. The proof assumes settings with room for
-       a block after the last antenna's offset, since the ring's second
-       size check accepts a negative limit. The scheduler's job queues,
-       admission rule and flush have no proof and are checked by assertions
-       in simulation. The write master's proof takes about 180 to 200 s of
-       CPU in CI.
+       only, since induction on the drain bound did not close. The proof
+       assumes that each slot stride leaves 160 bytes past three block
+       strides, because it lets a later antenna carry more beats than the
+       first, which the packer never does. The scheduler's proof
+       (``formal/rxsched.sby``) cuts out the page allocator, compares jobs
+       on 15 of their bits, and proves one hand-off or drop per pushed job,
+       not one job per stream of each admitted record, which only
+       ``tb_rxwin`` checks. It has no property that a drain ends: a planted
+       fault that stops symbol loads during the drain was not caught, and
+       neither was a drain that ends with jobs still queued, which behaves
+       the same while the flush is held. The two proofs take about 3 and
+       1.5 minutes of CPU in CI.
+   * - Write master held busy by a one-cycle flush
+     - A flush of one cycle, in the cycle after a slot's first block is
+       taken, leaves the write master's ``o_busy`` high with nothing in
+       flight. The block's own flush lasts at least 1,024 cycles and ends
+       only when every unit is idle, so it never does this, and the
+       assertion ``a_flush_held`` checks the rule in every simulation. The
+       unit does not recover from such a pulse by itself.
    * - PRACH slot latency not specified
      - The specification gives no bound from a PRACH sequence's last sample
        to its published slot. The PRACH runs wait the testbench's margin of
@@ -136,16 +152,25 @@ reason.
        sharing them would have meant reworking the released downlink timer.
        The duplicates tool pairs no logic between the two beyond a few
        lines of the same shape.
-   * - Downlink top-level sign-off runs not repeated after the shared modules
-     - ``tba_dac`` (meters in ``tba_meter``), ``tba_regs_cnt`` (counters in
-       ``tba_cnt_bank``), ``tba_grid_comp`` (compression rule in
-       ``tba_grid_pkg``), ``tba_pool`` (page count and port parameters) and
-       ``tba_fft`` (saturation job lanes, built only into the receive block's
-       instance) changed so that the receive block can share them. Every
-       downlink unit and top-level run of CI passes on them, and the storage
-       of the downlink block is unchanged (``make synth``). The release list
-       with its 20-frame runs passed in both simulators on the current RTL.
-       All twelve units were laid out again and their routed netlists proved
-       equal to the RTL (Implementation, Layout and Equivalence), with no
-       negative slack at either corner. ``make equiv-synth-tba_top`` and the
-       gate-level runs were not run again.
+   * - RTL points that no run can reach
+     - The drop arm of the packer's FIFO (``tba_rxpack_fifo``) is tied off,
+       since only the write master's buffer drops. The ``i_sop`` arm of the
+       FFT writer's last-job update (``tba_fft_writer``) is dead, because a
+       sample with ``i_sop`` never sits at the last position. The window
+       unit's arm for a window whose record was never decided
+       (``tba_rxwin``) is ruled out by the specification's 17-sample rule
+       and flagged by an assertion. They stay uncovered, without exclusions.
+   * - Checks that a planted fault showed to be weak
+     - ``tb_rxwin:prach_path`` passes without the tail check on the PRACH
+       load, which ``tb_rx_top:prach0`` and the tail runs catch. The tail
+       runs cannot tell a hold of 260 to 263 samples from the specified 264,
+       because their first format 4 jobs leave at sample 4 of the tail. The
+       frame-periodic release runs send the same samples in every frame, so
+       a fault that only shows when the data or the NCO phase at a frame
+       start change would pass them (the other runs draw both).
+   * - Receive behaviour the specification leaves open
+     - The specification gives no bound on how soon a stopping ring reads
+       STOPPED after its last header response, where a meter's power window
+       starts, or the delay from an ADC port to the meters. The
+       ``ring_stop`` and ``meters`` runs allow 1,000 cycles, any window start
+       and 16 samples either side.

@@ -463,7 +463,7 @@ a consumer index below SLOTS. Each ring's slot stride is also at least
 160 bytes (the header and the proof's largest block of 96 bytes) more than
 three block strides. Two things call for this. The ring's second size
 check passes settings in which 64 + 3 x BLOCK_STRIDE exceeds SLOT_STRIDE
-(a fault, reported below), and the proof lets a later antenna carry more
+(a fault, reported below and since fixed), and the proof lets a later antenna carry more
 beats than the first, which the packer never does. Either way a block could
 run past its slot, and the lemma that keeps every committed burst inside its
 slot would not hold. The settings do not change after reset, and
@@ -662,7 +662,7 @@ Of the properties, ``p_one_slot``, ``p_no_stray``, ``p_b_data_known``,
 ``p_bready`` and ``p_reset_quiet`` were not the first to fail under any of
 these changes.
 
-The induction work also found a fault of the RTL, not fixed:
+The induction work also found a fault of the RTL, since fixed:
 
 - Stimulus: a running ring whose settings give 64 + 3 x BLOCK_STRIDE >
   SLOT_STRIDE and a first block whose padded size Dp is at most
@@ -675,9 +675,13 @@ The induction work also found a fault of the RTL, not fixed:
   comparison unsigned. A negative limit passes every Dp, the slot opens and
   its blocks are written past it. A cover on a copy of the harness without
   the restriction on the settings reaches such a slot start at step 4 with
-  the example above. No run exercises the case. The checker's
-  ``a_in_slot``, which keeps every block inside its slot, fired in none of
-  the runs above.
+  the example above.
+- Fix: the data size is compared with the limit as a signed number, so a
+  negative limit refuses every slot. ``tb_rxdma:size`` now ends with a ring
+  whose slot stride (192 bytes) is below 64 + 3 x BLOCK_STRIDE and checks
+  that every slot of it is refused with ``slot_size`` and none is
+  published. On the old RTL that run fails on the checker's ``a_in_slot``
+  (a block runs past its slot).
 
 Every property also runs as a concurrent assertion in simulation. The
 checker ``tba_rxdma_order_sva`` (in ``dv/unit/rxdma``) instantiates the same
