@@ -12,4 +12,5 @@ rtl/models/fakeram7_128x64.sv
 rtl/models/fakeram7_256x256.sv
 rtl/models/fakeram7_64x256.sv
 $TBA_GATE_NETLIST
+dv/gate/tba_gate_check_pkg.sv
 dv/gate/tb_gate_reset.sv

@@ -7,4 +7,5 @@ rtl/tba_pkg.sv
 -v $TBA_CELL_VERILOG/empty.v
 -f rtl/tba_models.f
 $TBA_GATE_NETLIST
+dv/gate/tba_gate_check_pkg.sv
 dv/gate/tb_gate_rx_reset.sv

@@ -157,43 +157,21 @@ module tb_gate_reset;
   end
 
   // CHECKS
-  int unsigned errors;
-  int unsigned checked;
-
-  task automatic check_known(string phase);
-    for (int index = 0; index < N_CONTROL; index++) begin
-      if ($isunknown(control[index])) begin
-        errors++;
-        if (errors <= 20) begin
-          $error("%s, cycle %0d: %s is %b", phase, cycle, control_names[index], control[index]);
-        end
-      end
-    end
-    checked++;
-  endtask
-
-  // AXI masters keep their valids low in reset
-  task automatic check_reset_valids();
-    if (axi_arvalid !== 1'b0 || axi_awvalid !== 1'b0 || axi_wvalid !== 1'b0) begin
-      errors++;
-      $error("cycle %0d: an AXI valid is not low in reset (ar %b aw %b w %b)", cycle, axi_arvalid,
-             axi_awvalid, axi_wvalid);
-    end
-  endtask
-
   int unsigned unknown_data_bits;
+  tba_gate_check_pkg::control_check #(N_CONTROL) check;
 
   initial begin
-    cycle   = 0;
-    errors  = 0;
-    checked = 0;
-    rst_n   = 1'b0;
+    check = new(control_names);
+    cycle = 0;
+    rst_n = 1'b0;
 
     repeat (SETTLE_CYCLES) @(posedge clk);
     for (int count = SETTLE_CYCLES; count < RESET_CYCLES; count++) begin
       @(negedge clk);
-      check_known("in reset");
-      check_reset_valids();
+      check.check_known(control, "in reset", cycle);
+      check.check_low(axi_arvalid, "o_axi_arvalid", cycle);
+      check.check_low(axi_awvalid, "o_axi_awvalid", cycle);
+      check.check_low(axi_wvalid, "o_axi_wvalid", cycle);
       @(posedge clk);
     end
 
@@ -201,25 +179,22 @@ module tb_gate_reset;
     rst_n = 1'b1;
     for (int count = 0; count < IDLE_CYCLES; count++) begin
       @(negedge clk);
-      check_known("after reset");
+      check.check_known(control, "after reset", cycle);
     end
 
     // Data outputs are reported, not judged
+    $display("unknown data output bits at the end:");
     unknown_data_bits = 0;
-    for (int bit_index = 0; bit_index < N_ANT * 32; bit_index++) begin
-      if ($isunknown(dac_iq[bit_index])) unknown_data_bits++;
+    for (int ant = 0; ant < N_ANT; ant++) begin
+      unknown_data_bits += tba_gate_check_pkg::count_unknown($sformatf("o_dac_iq[%0d]", ant),
+                                                             128'(dac_iq[ant*32+:32]), 32);
     end
-    for (int bit_index = 0; bit_index < AXIL_DATA_W; bit_index++) begin
-      if ($isunknown(axil_rdata[bit_index])) unknown_data_bits++;
-    end
-    $display("unknown data output bits at the end: %0d", unknown_data_bits);
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axil_rdata", 128'(axil_rdata), AXIL_DATA_W
+    );
+    $display("unknown data output bits in all: %0d", unknown_data_bits);
 
-    if (checked != (RESET_CYCLES - SETTLE_CYCLES) + IDLE_CYCLES) begin
-      $fatal(1, "only %0d of the checks ran", checked);
-    end
-    if (errors != 0) $fatal(1, "%0d unknown or wrong control outputs", errors);
-    $display("%0d control outputs known over %0d cycles", N_CONTROL, checked);
-    $display("RESULT: PASS");
+    check.finish((RESET_CYCLES - SETTLE_CYCLES) + IDLE_CYCLES);
     $finish;
   end
 

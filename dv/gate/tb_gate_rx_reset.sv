@@ -125,56 +125,20 @@ module tb_gate_rx_reset;
   end
 
   // CHECKS
-  int unsigned errors;
-  int unsigned checked;
-  int unsigned unknown_checks[N_CONTROL];  // checks that saw the output unknown
-
-  task automatic check_known(string phase);
-    for (int index = 0; index < N_CONTROL; index++) begin
-      if ($isunknown(control[index])) begin
-        errors++;
-        unknown_checks[index]++;
-        if (errors <= 20) begin
-          $error("%s, cycle %0d: %s is %b", phase, cycle, control_names[index], control[index]);
-        end
-      end
-    end
-    checked++;
-  endtask
-
-  // The write master keeps its valids low in reset
-  task automatic check_reset_valids();
-    if (axi_awvalid !== 1'b0 || axi_wvalid !== 1'b0) begin
-      errors++;
-      $error("cycle %0d: an AXI valid is not low in reset (aw %b w %b)", cycle, axi_awvalid,
-             axi_wvalid);
-    end
-  endtask
-
-  // Unknown bits of one data output, printed when there are any
-  function automatic int unsigned count_unknown(string name, logic [AXI_DATA_W-1:0] value,
-                                                int unsigned width);
-    int unsigned count = 0;
-    for (int bit_index = 0; bit_index < width; bit_index++) begin
-      if ($isunknown(value[bit_index])) count++;
-    end
-    if (count != 0) $display("  %s: %0d of %0d bits unknown", name, count, width);
-    return count;
-  endfunction
-
   int unsigned unknown_data_bits;
+  tba_gate_check_pkg::control_check #(N_CONTROL) check;
 
   initial begin
-    cycle   = 0;
-    errors  = 0;
-    checked = 0;
-    rst_n   = 1'b0;
+    check = new(control_names);
+    cycle = 0;
+    rst_n = 1'b0;
 
     repeat (SETTLE_CYCLES) @(posedge clk);
     for (int count = SETTLE_CYCLES; count < RESET_CYCLES; count++) begin
       @(negedge clk);
-      check_known("in reset");
-      check_reset_valids();
+      check.check_known(control, "in reset", cycle);
+      check.check_low(axi_awvalid, "o_axi_awvalid", cycle);
+      check.check_low(axi_wvalid, "o_axi_wvalid", cycle);
       @(posedge clk);
     end
 
@@ -182,39 +146,49 @@ module tb_gate_rx_reset;
     rst_n = 1'b1;
     for (int count = 0; count < IDLE_CYCLES; count++) begin
       @(negedge clk);
-      check_known("after reset");
+      check.check_known(control, "after reset", cycle);
     end
 
     // Data outputs are reported, not judged
     $display("unknown data output bits at the end:");
     unknown_data_bits = 0;
-    unknown_data_bits += count_unknown("o_axil_bresp", AXI_DATA_W'(axil_bresp), 2);
-    unknown_data_bits += count_unknown("o_axil_rdata", AXI_DATA_W'(axil_rdata), AXIL_DATA_W);
-    unknown_data_bits += count_unknown("o_axil_rresp", AXI_DATA_W'(axil_rresp), 2);
-    unknown_data_bits += count_unknown("o_axi_awaddr", AXI_DATA_W'(axi_awaddr), AXI_ADDR_W);
-    unknown_data_bits += count_unknown("o_axi_awlen", AXI_DATA_W'(axi_awlen), 8);
-    unknown_data_bits += count_unknown("o_axi_awsize", AXI_DATA_W'(axi_awsize), 3);
-    unknown_data_bits += count_unknown("o_axi_awburst", AXI_DATA_W'(axi_awburst), 2);
-    unknown_data_bits += count_unknown("o_axi_awid", AXI_DATA_W'(axi_awid), AXI_ID_W);
-    unknown_data_bits += count_unknown("o_axi_awcache", AXI_DATA_W'(axi_awcache), 4);
-    unknown_data_bits += count_unknown("o_axi_awprot", AXI_DATA_W'(axi_awprot), 3);
-    unknown_data_bits += count_unknown("o_axi_wdata", axi_wdata, AXI_DATA_W);
-    unknown_data_bits += count_unknown("o_axi_wstrb", AXI_DATA_W'(axi_wstrb), AXI_STRB_W);
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axil_bresp", AXI_DATA_W'(axil_bresp), 2
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axil_rdata", AXI_DATA_W'(axil_rdata), AXIL_DATA_W
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axil_rresp", AXI_DATA_W'(axil_rresp), 2
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axi_awaddr", AXI_DATA_W'(axi_awaddr), AXI_ADDR_W
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axi_awlen", AXI_DATA_W'(axi_awlen), 8
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axi_awsize", AXI_DATA_W'(axi_awsize), 3
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axi_awburst", AXI_DATA_W'(axi_awburst), 2
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axi_awid", AXI_DATA_W'(axi_awid), AXI_ID_W
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axi_awcache", AXI_DATA_W'(axi_awcache), 4
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axi_awprot", AXI_DATA_W'(axi_awprot), 3
+    );
+    unknown_data_bits += tba_gate_check_pkg::count_unknown("o_axi_wdata", axi_wdata, AXI_DATA_W);
+    unknown_data_bits += tba_gate_check_pkg::count_unknown(
+        "o_axi_wstrb", AXI_DATA_W'(axi_wstrb), AXI_STRB_W
+    );
     $display("unknown data output bits in all: %0d", unknown_data_bits);
 
-    for (int index = 0; index < N_CONTROL; index++) begin
-      if (unknown_checks[index] != 0) begin
-        $display("%s unknown in %0d of %0d checks", control_names[index], unknown_checks[index],
-                 checked);
-      end
-    end
-
-    if (checked != (RESET_CYCLES - SETTLE_CYCLES) + IDLE_CYCLES) begin
-      $fatal(1, "only %0d of the checks ran", checked);
-    end
-    if (errors != 0) $fatal(1, "%0d unknown or wrong control outputs", errors);
-    $display("%0d control outputs known over %0d cycles", N_CONTROL, checked);
-    $display("RESULT: PASS");
+    check.finish((RESET_CYCLES - SETTLE_CYCLES) + IDLE_CYCLES);
     $finish;
   end
 
