@@ -10,6 +10,8 @@
 //   of symbol 13.
 // - prach_tail_before: the same with FFT_ADV 7, so the jobs of the first
 //   streams leave in the sample before that tail and must start at once.
+// - prach_tail_edge: the same with FFT_ADV 9. The job of stream 0 leaves in
+//   tail sample 0, ahead of where a hold of 263 samples or less would begin.
 // - prach_tail_mid: carrier 0 alone, FDD, extended CP in subframe 0, FFT_ADV
 //   60 and format 0 there. The jobs leave at tail sample 95 to 132 of
 //   symbol 10.
@@ -314,6 +316,7 @@ class tba_rx_tail_tests;
     end
     want_before();
     want("tail_first", reached, 0.0, 8.0);
+    want("tail_edge", reached, 0.0, 1.0);
     want("tail_middle", reached, 88.0, 176.0);
     want("tail_last", reached, 256.0, real'(TAIL));
   endfunction
