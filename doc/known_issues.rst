@@ -162,9 +162,10 @@ reason.
        and flagged by an assertion. They stay uncovered, without exclusions.
    * - Checks that a planted fault showed to be weak
      - ``tb_rxwin:prach_path`` passes without the tail check on the PRACH
-       load, which ``tb_rx_top:prach0`` and the tail runs catch. The tail
-       runs cannot tell a hold of 260 to 263 samples from the specified 264,
-       because their first format 4 jobs leave at sample 4 of the tail. The
+       load, which ``tb_rx_top:prach0`` and the tail runs catch. Holds of
+       260 to 263 samples pass every tail run but ``prach_tail_edge``, whose
+       first format 4 job becomes ready in sample 0 of the tail, so that run
+       alone tells them from the specified 264. The
        frame-periodic release runs send the same samples in every frame, so
        a fault that only shows when the data or the NCO phase at a frame
        start change would pass them (the other runs draw both).

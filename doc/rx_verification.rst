@@ -108,11 +108,11 @@ prach_relock_mid     carriers, or in its middle: no slot of the cut occasion, ev
 prach_skip           formats 2 and 3 with occasions inside the running ones: the skip
                      counter as each record arrives, only the running occasions' slots
 prach_tail_before,   a PRACH job becomes ready in the sample before a window's tail,
-prach_tail_first,    and at the first, a middle and the last sample of the tail
-prach_tail_mid,      (format 4 in UpPTS, format 0 beside an extended-CP symbol,
-prach_tail_last      format 0 behind the other carrier's symbol jobs): no PRACH job
-                     starts in a tail or ahead of a symbol job, and it starts once
-                     neither holds it
+prach_tail_edge,     in tail sample 0, near the start, in the middle and at the last
+prach_tail_first,    sample of the tail (format 4 in UpPTS, format 0 beside an
+prach_tail_mid,      extended-CP symbol, format 0 behind the other carrier's symbol
+prach_tail_last      jobs): no PRACH job starts in a tail or ahead of a symbol job,
+                     and it starts once neither holds it
 prach_size           format 4 to 0 across a relock with PRACH strides that fit format
                      4 only: slot-size drop, counter, no write outside a slot
 prach_x2_f3          format 3 on carrier 0 and format 1 on carrier 1 in subframe 9 of
@@ -152,14 +152,31 @@ fails if a PRACH job starts in a tail or ahead of a queued symbol job, if the
 FFT port stays free for more than 8 cycles while a ready PRACH job is held by
 neither (the specification gives no latest cycle for that start, so the 8
 cycles are the testbench's own bound), or if no tail alone holds a ready job from the sample the run aims
-at (below 8, 88 to 175, or 256 and above). ``prach_tail_before`` fails
-unless a PRACH job starts in the sample before a tail. With RX_PRACH_HOLD
-set to 100, 258 or 259 samples ``prach_tail_first`` fails, and with 265 or
-270 ``prach_tail_before`` fails, on the current capture unit. Holds of 260
-to 263 samples pass both runs, because the first format 4 jobs of
-``prach_tail_first`` leave at sample 4 of the tail. Holds of 0 and 1 sample
-failed ``prach_tail_first`` before the capture unit was made two cycles
-faster, and were not tried again.
+at (below 1, below 8, 88 to 175, or 256 and above). ``prach_tail_before`` fails
+unless a PRACH job starts in the sample before a tail.
+
+``prach_tail_edge`` is ``prach_tail_first`` with FFT_ADV 9 instead of 13, so
+the last sequence sample of the format 4 occasion comes 4 samples earlier
+against the window. The job of stream 0 becomes ready 14 cycles after the
+first tail beat (held from tail sample 0.94), and those of streams 2, 4 and
+6 follow 4 cycles apart. With a hold of 260 to 263 samples the flag comes
+in cycle 19 or later, so the job of stream 0 starts in cycle 16 of the
+specified tail and the run fails.
+
+We planted holds in a copy of the RTL and ran the five tail runs with each.
+Holds of 0, 1 and 260 to 263 samples ran in both simulators, the others in
+the team's simulator alone:
+
+===============  ==================================================
+RX_PRACH_HOLD    Tail runs that fail
+===============  ==================================================
+0, 1             all five (PRACH jobs that never start)
+100              all five (PRACH jobs started in a tail)
+258, 259         ``prach_tail_edge``, ``prach_tail_first``
+260 to 263       ``prach_tail_edge``
+264 (specified)  none
+265, 270         ``prach_tail_before``
+===============  ==================================================
 
 A second monitor, bound into ``tba_rx_top``, times every PRACH job in every
 ``tb_rx_top`` run. It counts each stream's frame index from its ``sof`` beats

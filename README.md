@@ -174,7 +174,7 @@ Receive block:
 | Four frames each of TDD with two UpPTS symbols and format 4, and of formats 2 and 3 on the two carriers, under the same bus | TDD: 320 and 328 symbols and 8 repetitions per stream, worst symbol 49.83 dB on the compressed carrier and 72.13 dB on the other, worst repetition 68.19 dB. Formats 2 and 3: 482 and 522 symbols, 40 and 24 repetitions per stream, worst symbol 72.07 dB, worst repetition 63.11 dB, 4 skipped occasions counted as expected. Every other counter 0, both simulators | `make regress`, `make rx-release` (`tb_rx_top:tdd_uppts_f4`, `prach23_both`) |
 | Pool high-water, aligned carriers with write back-pressure | 69 pages in use, exactly the derived figure, 113 pages | `make test` (`tb_rx_top:pool_high`) |
 | Pool at the derived worst case: aligned carriers, format 2 finishing on all eight streams just after the symbol windows, write channel stopped 2 us in each job, FFT_ADV rising by 127 at that frame start | 113 pages in use of 113 (derived need 113, margin 0), 4,386 cycles after the windows end, no window or capture lost, every slot checked against the model | `make test` (`tb_rx_top:pool_worst`) |
-| PRACH tail rule: a PRACH job ready in the sample before a window's tail, and at the first, a middle and the last sample of the tail | no PRACH job started in a tail or ahead of a symbol job; jobs started 13 and 9 cycles before a tail, held from tail samples 4.9, 132.1 and 262.5, started as soon as the window's symbol jobs had gone, both simulators | `make test` (`tb_rx_top:prach_tail_before`, `prach_tail_first`, `prach_tail_mid`, `prach_tail_last`) |
+| PRACH tail rule: a PRACH job ready in the sample before a window's tail, and at the first, a middle and the last sample of the tail | no PRACH job started in a tail or ahead of a symbol job; jobs started 13 and 9 cycles before a tail, held from tail samples 0.9, 4.9, 132.1 and 262.5, started as soon as the window's symbol jobs had gone, both simulators | `make test` (`tb_rx_top:prach_tail_before`, `prach_tail_edge`, `prach_tail_first`, `prach_tail_mid`, `prach_tail_last`) |
 | Ring stop, placement and CLEAR | a ring stopped with a slot in progress reads STOPPING until that slot is published, then STOPPED, and writes nothing; placement writes ignored while running; SLOTS stored as 2 and 1,024 at its limits; CLEAR gives PROD 0, CONS 0 and RING_ERR_SLOT 0 with the sequence number kept, and the first slot after the restart is slot 0 | `make test` (`tb_rx_top:ring_stop`) |
 | ADC meters through the register map | peak and clip count of every antenna since a clear within the driven samples' bounds, power equal to the sum over one window of 256 driven samples, clip level and window taken by the lock's commit | `make test` (`tb_rx_top:meters`) |
 | Saturation status | only the saturating symbol's antenna is marked, in one symbol of one stream, in four symbols of aligned carriers with neighbours of both carriers back to back in the FFT, before PRACH jobs, and from the first FFT stages on | `make test` (`tb_rx_top:sat_one`, `sat_neighbours`, `sat_prach`, `sat_early`) |
