@@ -32,33 +32,34 @@ on purpose. There are no timing exceptions.
 Whole design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The whole-design figures below were measured on the release RTL, that is
-the merge "Merge the grid store fix: a job queued at a relock flush is kept,
-so every started job gets its done and the flush ends", which also holds the
-relock drain, the flush status output and the window rule. Later commits of
-the release change the testbench, the proofs and documents only.
+The whole-design figures below were measured on the release 1.1 RTL
+(commit 607d666) with ``make synth NPROC=2``. Later commits change the
+testbench, the proofs and documents only.
 
-=====================================  =====================================
-Figure                                 Value
-=====================================  =====================================
-Cells                                  278,515
-Flip-flops                             71,102
-Area (cells and macros)                96,653 um2
-Setup slack, synthesis estimate, WC    +4 ps
-Clock relaxed by synthesis             no
-=====================================  =====================================
+=====================================  ==================  ==================
+Figure                                 ``tba_top``         ``tba_rx_top``
+=====================================  ==================  ==================
+Cells                                  286,246             324,271
+Flip-flops                             71,102              102,926
+Area (cells and macros)                97,162 um2          94,258 um2
+Setup slack, synthesis estimate, WC    +10 ps              +5 ps
+Clock relaxed by synthesis             no                  no
+Storage                                1,071,742 bits      1,097,166 bits
+=====================================  ==================  ==================
 
-The estimate meets the 2,034 ps clock at 491.52 MHz, with 4 ps to spare.
-The latest path runs inside the second CFR stage, from ``can_q2_r`` to
-``p_qi3_r``. Before the RTL changes of this release the design was 282,010
-cells with +8 ps, on a path of the same form in the first stage. On the
-current RTL, with the downlink modules that the receive block shares,
-``make synth-tba_top`` gives 287,206 cells, 71,102 flip-flops and +45 ps,
-and that netlist is the one behind the equivalence and gate-level runs
-below.
+Both estimates meet the 2,034 ps clock at 491.52 MHz. The downlink's latest
+path runs from ``i_rst_n`` to ``o_axi_rready`` through the reset gating of
+the read ready, and the receive block's inside the FFT's input rotator, from
+``u_fft.u_rot.u_mul_qc.prod_r`` to ``u_fft.u_rot.sum_q_r``. The figures move
+by a few hundred cells and some tens of ps between runs with other thread
+counts: with 8 threads the two blocks gave 287,206 cells (+45 ps) and
+324,761 cells (+6 ps) on commit 928d228. On the release 1.0 RTL the
+downlink block was 278,515 cells with +4 ps, and before that release's RTL
+changes 282,010 cells with +8 ps. The receive block's storage is split by
+unit in the pool notes.
 
 Storage is the designed bits of every memory array plus every flip-flop.
-The limit is 1.1 Mbit.
+The downlink block's limit is 1.1 Mbit, and its stores are these.
 
 ================================  =========  ==========
 Store                             Instances  Bits
@@ -93,8 +94,10 @@ Units (``make synth-UNIT``)
 
 Each unit synthesized alone at WC, on the RTL of commit 928d228 ("Flow
 rules: the receive block's units and top, each synthesized from the receive
-file list"). The slack is the synthesis estimate of the latest path, which
-layout then repairs.
+file list"), and ``tba_regs`` again on the release RTL (commit 607d666),
+whose only difference for the downlink units is the VERSION constant that
+``tba_regs`` reads. The slack is the synthesis estimate of the latest path,
+which layout then repairs.
 
 =========  ======  ==========  ===========  ==========  ===========================================================
 Unit       Cells   Flip-flops  Area (um2)   Slack (ps)  Latest path
@@ -107,7 +110,7 @@ tba_mix    22,871  4,436       3,394        +11         ``i_cfg`` to ``gprod_q_r
 tba_pool   6,556   462         30,835       +772        ``wr_page_r`` to the macros' ``wd_in``
 tba_sched  17,195  4,808       2,414        +15         ``i_page_free`` to ``u_pages.list_cnt_r``
 tba_dma    12,870  3,566       1,803        0           ``i_ring_cfg`` to ``g_ring[0].u_ring.e_daddr_r``
-tba_regs   22,388  5,776       3,039        +1          ``u_cnt.u_bank.inc_r`` to ``u_cnt.u_bank.count_r``
+tba_regs   22,337  5,776       3,039        +6          ``u_axil.rd_addr_r`` to ``u_axil.grp_data_r``
 tba_timer  2,892   805         403          +11         ``a_r[127]`` to ``b_r[149]``
 tba_duc    22,560  9,098       3,897        +4          ``u_hb2.g_pair[0].u_mul_i.lo_r`` to ``prod_r``
 tba_dac    5,144   1,389       695          +2          ``u_meter.tag4_r`` to ``u_meter.acc_r``
@@ -121,7 +124,10 @@ Every unit was laid out again on the RTL of commit 928d228, after
 changed since release 1.0. Each ran as
 ``make pnr-UNIT equiv-UNIT FLOW_CORES=2 NPROC=2`` (``FLOW_CORES=3`` for
 ``tba_cfr``), one unit at a time, with the settings and constraints of the
-release unchanged. The figures come from ``tools/flow_summary.py`` on the
+release unchanged. ``tba_regs`` was laid out once more on the release RTL
+(commit 607d666) after the VERSION register moved to 1.1, and its row is
+that run. The other units' RTL is the same on both commits. The figures come
+from ``tools/flow_summary.py`` on the
 results. Slack is the worst in ps on the extracted parasitics of the routed
 unit, and cells are those of the unit's synthesis. The time covers the
 unit's synthesis, layout and corner report.
@@ -132,7 +138,7 @@ Unit       Cells   Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold  Equ
 tba_fft    38,200  12      27,420      +171.07   +40.51   +972.05   +13.46   equal        111
 tba_cfr    89,964  2       34,537      +178.07   +41.42   +853.88   +12.47   equal        185
 tba_cpw    32,372  2       24,287      +199.45   +45.05   +509.26   +12.10   equal        140
-tba_regs   22,388  0       24,287      +502.22   +52.29   +652.29   +15.60   equal        162
+tba_regs   22,337  0       24,287      +403.41   +59.51   +595.99   +21.54   equal        185
 tba_duc    22,560  0       9,723       +122.65   +40.44   +794.89   +10.24   equal        63
 tba_grid   9,025   13      53,604      +488.46   +36.96   +636.95   +17.78   equal        169
 tba_mix    22,871  1       24,287      +127.45   +42.23   +799.08   +13.60   equal        96
@@ -204,38 +210,33 @@ The notes of release 1.0 named the x rule for ``tba_grid``, ``tba_sched``,
 ``tba_dma`` and ``tba_dac`` only. On this RTL the synthesis references of
 ``tba_cfr`` and ``tba_cpw`` name x as well, so the rule applies to six units.
 
-The synthesized netlists of both blocks were proved equal to the current RTL
-with ``make equiv-synth-tba_rx_top NPROC=2`` and then
-``make equiv-synth-tba_top NPROC=2``, one after the other.
+The synthesized netlists of both blocks were proved equal to the release RTL
+(commit 607d666) with ``make equiv-synth-tba_top NPROC=2`` and then
+``make equiv-synth-tba_rx_top NPROC=2``, one after the other.
 
 ===================================  ===========================  ===========================
 Item                                 ``tba_top``                  ``tba_rx_top``
 ===================================  ===========================  ===========================
 Verdict                              equal (exit 0, certificate   equal (exit 0, certificate
                                      checked)                     checked)
-Netlist                              287,206 cells, 118 macros    324,761 cells, 125 macros
-Compared                             445 output ports and 8,337   252 output ports and 5,659
-                                     macro pins                   macro pins
-Registers                            matched freely, 71,102 in    matched freely, 102,962 in
+Netlist                              286,246 cells, 118 macros    324,271 cells, 125 macros
+Registers                            matched freely, 71,102 in    matched freely, 102,926 in
                                      the netlist                  the netlist
 x of the RTL                         may take any value           may take any value
-Run time                             4.4 min (1.0 min synthesis,  9.0 min (0.8 min synthesis,
-                                     3.4 min check)               7.9 min check)
-Peak memory of the check             9.9 GB                       11.7 GB
 ===================================  ===========================  ===========================
 
-Both checks ran on 2 threads while other jobs shared the machine. The peak
-memory is the checker's own figure. The x of the downlink RTL come from
+Both checks ran on 2 threads while other jobs shared the machine. On commit
+928d228, before the receive write master's two fixes and the PRACH capture
+change, the same targets passed on 287,206 and 324,761 cells, comparing 445
+and 252 output ports and 8,337 and 5,659 macro pins, in 4.4 and 9.0 minutes
+with a peak of 9.9 and 11.7 GB. The x of the downlink RTL come from
 constants with unknown bits, indices that can pass the end of an array and
 the two head outputs of the CP unit's symbol queue (``o_head_sym`` and
 ``o_head_playable``). Those of the receive RTL come from constants, indices
 and a memory read that can pass the end of its array, which is the PRACH
-decimator's history of 35 words. On the release RTL the downlink check also
-passed (278,515 cells, 445 output ports and 8,337 macro pins, 26 min and
-10.0 GB). The downlink netlist was synthesized again for its check and came
-out the same file as the one that the gate-level runs below used. The check
-takes as many threads as ``NPROC``. All run times in these notes were taken
-on a shared machine under load.
+decimator's history of 35 words. The check takes as many threads as
+``NPROC``. All run times in these notes were taken on a shared machine under
+load.
 
 The shared half-band kernel of ``tba_duc`` replaced two copies of the same
 structure. The synthesized netlists of the old and the new ``tba_duc`` are the
@@ -248,7 +249,7 @@ Gate level (``make gatesim*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every gate-level target runs the synthesized netlist of its block on the
-current RTL with the ASAP7 cell models (zero delay) and our macro models,
+release RTL (commit 607d666) with the ASAP7 cell models (zero delay) and our macro models,
 starting from unknown values. The downlink targets use the netlist of
 ``synth-tba_top`` and the receive targets that of ``synth-tba_rx_top``, which
 the equivalence runs above proved.
@@ -280,36 +281,32 @@ out the page census, the pool watch and the write master's order checker,
 which are bound to inner signals that the netlist does not keep. The AXI
 port rules stay in.
 
-=======================  ======  ============================================  ========  ======
-Target                   Result  Figures                                       Run time  Memory
-=======================  ======  ============================================  ========  ======
-``make gatesim``         pass    13 control outputs known over 2,024 cycles,   7 s       0.8 GB
+=======================  ======  ============================================
+Target                   Result  Figures
+=======================  ======  ============================================
+``make gatesim``         pass    13 control outputs known over 2,024 cycles,
                                  160 data bits unknown at the end
-``make gatesim-top``     pass    600,656 cycles, scoreboard and counters met,  88 s      0.9 GB
+``make gatesim-top``     pass    600,656 cycles, scoreboard and counters met,
                                  0 sample errors, SNR 70.20 to 70.22 dB on
                                  the three antennas with signal
-``make gatesim-rx``      fail    ``o_axi_wlast`` unknown in all 2,024 checks,  13 s      0.8 GB
-                                 the other 9 control outputs known, 205 data
-                                 bits unknown at the end
-``make gatesim-rx-top``  pass    122,321 cycles, 4 slots and 16 antenna        99 s      0.9 GB
+``make gatesim-rx``      pass    10 control outputs known over 2,024 cycles,
+                                 205 data bits unknown at the end
+``make gatesim-rx-top``  pass    122,321 cycles, 4 slots and 16 antenna
                                  blocks met the model, SNR 68.88 to 73.03 dB,
                                  largest bin error 0.52 of its bound
-=======================  ======  ============================================  ========  ======
+=======================  ======  ============================================
 
-Run times leave out the synthesis (77 s for ``tba_top``, 47 s for
-``tba_rx_top``) and memory is the peak of the largest process. The earlier
-run of ``make gatesim-top`` on the release RTL took 36 min, and we have not
-found why this one was so much shorter.
+Each target synthesizes its block first (about 1 to 2 minutes). The
+simulations took 7 to 13 s for the reset tests, and 38 s and about 3 minutes
+for the receive and downlink smoke runs, on a loaded machine. An earlier run
+of ``make gatesim-top`` on the release 1.0 RTL took 36 min, and we have not
+found why it took so much longer.
 
-``make gatesim-rx`` fails. ``o_axi_wlast`` of the receive block is driven
-straight from ``w_last_r`` in ``tba_rxdma_axi``, a data register with no
-reset that is loaded only with a W beat, so it stays unknown until the first
-write. ``o_axi_wvalid`` is low over that time, and AXI ignores WLAST then,
-but the reset test keeps the downlink's rule, which counts WLAST as a control
-output. A scratch copy of the RTL with ``w_last_r`` reset, synthesized the
-same way, passed the reset test with all 10 control outputs known (324,031
-cells, +1 ps estimated slack). The RTL still has the register without
-reset. The unknown data bits at the end are ``o_axil_rdata`` (32),
+On commit 928d228 ``make gatesim-rx`` failed. ``o_axi_wlast`` came straight
+from ``w_last_r`` in ``tba_rxdma_axi``, a data register with no reset that
+was loaded only with a W beat, so it stayed unknown until the first write.
+The register is now reset, as the other AXI controls are, and the test
+passes. The unknown data bits at the end are ``o_axil_rdata`` (32),
 ``o_axil_rresp`` (1 of 2), ``o_axi_awaddr`` (36 of 40), ``o_axi_awlen`` (8)
 and ``o_axi_wdata`` (128), with every valid low.
 
@@ -347,12 +344,12 @@ Unit           Cells    Macros  Core (um2)  WC setup  WC hold  BC setup  BC hold
 tba_prach      130,850  0       53,217      +160.20   +33.32   +511.81   +12.89   equal
 tba_ddc        46,261   0       18,628      +90.41    +43.39   +780.12   +11.62   equal
 tba_rxfft      46,156   12      29,963      +116.12   +43.61   +486.34   +10.17   equal
-tba_rxdma      31,343   0       12,207      +226.24   +44.53   +592.41   +13.71   equal
+tba_rxdma      31,300   0       12,201      +200.85   +48.66   +568.85   +14.66   equal
 tba_rxpack     20,547   0       8,098       +514.82   +49.44   +648.95   +13.56   equal
 tba_rxsched    13,327   0       5,139       +546.71   +43.45   +690.20   +16.83   equal
 tba_rx_pool    13,184   113     102,558     +893.62   +56.66   +1112.68  +12.82   equal
 tba_adc        8,365    0       2,718       +208.17   +46.19   +952.97   +13.33   equal
-tba_rx_regs    8,023    0       2,476       +582.68   +40.87   +687.92   +17.72   equal
+tba_rx_regs    7,841    0       2,452       +620.09   +25.77   +700.99   +18.97   equal
 tba_rxwin      5,764    0       1,944       +572.58   +42.55   +680.84   +17.21   equal
 tba_rx_timer   2,014    0       675         +578.35   +23.82   +683.77   +19.40   equal
 tba_prach_occ  806      0       241         +686.90   +21.76   +737.81   +20.00   equal
@@ -360,7 +357,13 @@ tba_prach_occ  806      0       241         +686.90   +21.76   +737.81   +20.00 
 
 All twelve pass. Every unit finished with no router violation and with wires
 on every signal net, and no slack is negative at either corner. The units
-hold 326,640 cells and 125 macros in 237,864 um2 of core.
+hold 326,415 cells and 125 macros in 237,834 um2 of core.
+
+``tba_rxdma`` and ``tba_rx_regs`` were laid out again on the release RTL
+(commit 607d666), after the write master's WLAST register gained its reset
+and its ring's size check its signed compare, and after the VERSION register
+moved to 1.1. Their rows are those runs. The other receive units' RTL is the
+same on the release commit.
 
 ``tba_prach`` was laid out again after its capture took the decimator and
 format 4 outputs without a register between and gained a pass around its

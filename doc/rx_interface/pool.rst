@@ -433,26 +433,26 @@ back to back), so the 10 cycles hold whatever the sample values and the
 write channel do. A change of the FFT's intake latency or of the window
 unit's page lead by 10 cycles or more would need a 114th page.
 
-The storage report (``make synth``) puts the receive block at 1,097,202 bits
-with 113 pages, within the budget of 1,100,000 bits. A 114th page (1,105,394
-bits) would not fit. The report lists the storage of each unit:
+The storage report (``make synth``) puts the receive block at 1,097,166 bits
+on the release 1.1 RTL with 113 pages, within the budget of 1,100,000 bits.
+A 114th page (about 1,105,360 bits) would not fit. The report lists the storage of each unit:
 
 ==============  ==========  ==============  ==============================
 Unit            Macro bits  Flip-flop bits  Largest stores
 ==============  ==========  ==============  ==============================
 u_pool          925,696     1,176           113 pages of 256 x 32
 u_fft           68,544      11,412          FFT delay lines, 4 RAMs x 72
-u_prach         0           46,890          history, 24 files of 35 x 40
+u_prach         0           46,853          history, 24 files of 35 x 40
 u_ddc           0           15,606
 u_dma           0           10,564          write buffer, 2 x 32 x 128
 u_pack          0           7,023           write FIFO, 2 x 16 x 129
-u_sched         0           4,493           job queues, 2 x 16 x 101
+u_sched         0           4,494           job queues, 2 x 16 x 101
 u_adc           0           1,821
 u_regs          0           1,772
 u_win           0           1,498
 u_timer         0           532
 u_prach_occ     0           175
-total           994,240     102,962
+total           994,240     102,926
 ==============  ==========  ==============  ==============================
 
 We weighed these measures beside the returns, the list order and the tail
