@@ -314,7 +314,11 @@ whose covering test does not exist yet says so.
        change across a relock with strides too small),
        ``tb_rx_top:prach_size`` (PRACH format 4 to 0 across a relock with
        PRACH strides that fit format 4 only), unit run ``tb_rxdma:size``
-       (symbol strides just enough and 64 bytes short)
+       (symbol strides just enough and 64 bytes short, and a slot stride
+       below the header and three block strides, which the write master's
+       proof found passing the check before its compare was made signed),
+       write master proof ``formal/rxdma.sby`` (every block inside its slot
+       for strides with room for one)
    * - X2
      - FDD PRACH format 1 in subframe 9 of an even frame: 404 of its 1,024
        samples fall in frame f and 620 in frame f + 1. A commit at that
