@@ -318,7 +318,7 @@ whose covering test does not exist yet says so.
        below the header and three block strides, which the write master's
        proof found passing the check before its compare was made signed),
        write master proof ``formal/rxdma.sby`` (every block inside its slot
-       for strides with room for one)
+       when the slot stride leaves 160 bytes past three block strides)
    * - X2
      - FDD PRACH format 1 in subframe 9 of an even frame: 404 of its 1,024
        samples fall in frame f and 620 in frame f + 1. A commit at that
