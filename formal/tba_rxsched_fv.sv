@@ -395,12 +395,118 @@ module tba_rxsched_fv
     end
   end
 
+  // DRAIN BOUND
+  // The drain's page returns come last at the allocator, so other returns
+  // and the packer's frees can hold them off. Nothing is assumed of that:
+  // the drain's run counts only the cycles that were not held off. The work
+  // left is counted in cycles: one per page still to return, one more per
+  // queued job for its load, one per queue whose head is still being fetched
+  // and one for the idle flag. With both queues full and a symbol job in the
+  // output register two cycles after the flush starts, this gives DRAIN_MAX.
+  localparam int unsigned SYM_COST = PAGES_PER_SYM + 1;
+  localparam int unsigned PRACH_COST = PRACH_PAGES + 1;
+  localparam int unsigned DRAIN_MAX = 2 + PAGES_PER_SYM + RX_SYM_QUEUE * SYM_COST +
+      RX_PRACH_QUEUE * PRACH_COST + 3;
+  localparam int unsigned WORK_W = 12;
+
+  logic              stall;
+  logic              stall_d_r;
+  logic              drain_start;
+  logic              drain_done;
+  logic              drain_wait;
+  logic              drain_wait_r;
+  logic [       2:0] drain_age;  // cycles since the flush start, up to 7
+  logic [       2:0] drain_age_r;
+  logic [WORK_W-1:0] drain_run;  // cycles since the flush start that were not held off
+  logic [WORK_W-1:0] drain_run_r;
+  logic [WORK_W-1:0] out_work;
+  logic [WORK_W-1:0] drain_work;
+  logic [WORK_W-1:0] drain_work_r;
+
+  assign stall = u_dut.drain_ret_valid && !u_dut.drain_ret_ready;
+  assign drain_start = i_flush && !flush_d_r;
+  assign drain_done = !busy && !u_dut.out_valid_r && (u_dut.sym_count == '0) &&
+      (u_dut.prach_count == '0);
+  assign drain_wait = drain_start || drain_wait_r;
+  assign drain_age = drain_start ? '0 : drain_age_r;
+  assign drain_run = drain_start ? '0 : drain_run_r;
+
+  always_comb begin
+    if (!u_dut.out_valid_r) begin
+      out_work = '0;
+    end else if (u_dut.drain_idx_r >= u_dut.drain_pages) begin
+      out_work = WORK_W'(1);
+    end else begin
+      out_work = WORK_W'(u_dut.drain_pages - u_dut.drain_idx_r);
+    end
+  end
+
+  assign drain_work = out_work + WORK_W'(u_dut.sym_count) * WORK_W'(SYM_COST) +
+      WORK_W'(u_dut.prach_count) * WORK_W'(PRACH_COST) +
+      WORK_W'((u_dut.u_sym_queue.stored_r != '0) && !u_dut.u_sym_queue.head_valid_r) +
+      WORK_W'((u_dut.u_prach_queue.stored_r != '0) && !u_dut.u_prach_queue.head_valid_r) +
+      WORK_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      stall_d_r    <= 1'b0;
+      drain_wait_r <= 1'b0;
+      drain_age_r  <= '0;
+      drain_run_r  <= '0;
+      drain_work_r <= '0;
+    end else begin
+      stall_d_r    <= stall;
+      drain_wait_r <= drain_wait && !drain_done;
+      drain_work_r <= drain_work;
+      if (!drain_wait || drain_done) begin
+        drain_age_r <= '0;
+        drain_run_r <= '0;
+      end else begin
+        drain_age_r <= (drain_age == 3'd7) ? drain_age : drain_age + 1'b1;
+        drain_run_r <= drain_run + WORK_W'(!stall);
+      end
+    end
+  end
+
+  // The drain ends within DRAIN_MAX cycles of the flush start plus the
+  // cycles its returns were held off, and from the third cycle on every
+  // cycle that was not held off lowers its work.
+  always_comb begin
+    if (rst_n) begin
+      if (drain_wait && !drain_done) begin
+        p_drain_end : assert (drain_run < WORK_W'(DRAIN_MAX));
+      end
+      if (drain_wait && !drain_done && (drain_age == 3'd2)) begin
+        p_drain_start : assert (drain_work <= WORK_W'(DRAIN_MAX - 2));
+      end
+      if (drain_wait && !drain_done && (drain_age > 3'd2)) begin
+        p_drain_progress :
+        assert (stall_d_r ? (drain_work <= drain_work_r) : (drain_work < drain_work_r));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (drain_wait_r) begin
+        h_drain_flush :
+        assert (flush_d_r && (drain_age_r != '0) && (drain_run_r <= WORK_W'(DRAIN_MAX)) &&
+                (flush_len_r == drain_age_r));
+      end
+      if (drain_wait && !drain_done && (drain_age >= 3'd2)) begin
+        h_drain_work : assert ((drain_run + drain_work) <= WORK_W'(DRAIN_MAX));
+      end
+      if (!busy) h_idle : assert (drain_done);
+    end
+  end
+
   // COVER
   always_comb begin
     if (rst_n) begin
       c_sym_hand : cover (hand && !job.prach);
       c_prach_held : cover (load_sym && !drain && (prach_wait != '0));
       c_flush_work : cover (drop && (out_pages != '0) && ((sym_live + prach_live) > 6'd2));
+      c_drain_stall : cover (drain_wait && stall && stall_d_r && (sym_live > 6'd1));
     end
   end
 
