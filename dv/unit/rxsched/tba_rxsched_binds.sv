@@ -24,7 +24,12 @@ bind tba_rxsched tba_rxsched_sva u_job_sva (
     .i_sym_count  (sym_count),
     .i_prach_count(prach_count),
     .i_sym_pop    (sym_pop),
-    .i_prach_pop  (prach_pop)
+    .i_prach_pop  (prach_pop),
+    .i_sym_head   (sym_valid),
+    .i_prach_head (prach_valid),
+    .i_drain_offer(drain_ret_valid),
+    .i_drain_idx  (drain_idx_r),
+    .i_drain_pages(drain_pages)
 );
 
 bind tba_rxwin tba_rxsched_admit_sva #(

@@ -33,7 +33,12 @@ module tba_rxsched_sva
     input logic [  $clog2(RX_SYM_QUEUE+1)-1:0] i_sym_count,
     input logic [$clog2(RX_PRACH_QUEUE+1)-1:0] i_prach_count,
     input logic                                i_sym_pop,
-    input logic                                i_prach_pop
+    input logic                                i_prach_pop,
+    input logic                                i_sym_head,
+    input logic                                i_prach_head,
+    input logic                                i_drain_offer,
+    input logic [       $clog2(PAGES_PER_SYM):0] i_drain_idx,
+    input logic [       $clog2(PAGES_PER_SYM):0] i_drain_pages
 );
 
   localparam int unsigned PTR_W = 5;
@@ -212,6 +217,93 @@ module tba_rxsched_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (!i_flush && !i_drain) |-> !doomed_any)
   else $error("tba_rxsched: a flushed job is still held after the drain");
 
+  // DRAIN BOUND
+  // Work left in a drain, in cycles: one per page still to return, one more
+  // per queued job for its load, one per queue whose head is being fetched
+  // and one for the idle flag. Cycles in which other returns or frees hold
+  // off the drain's return are left out of its run.
+  localparam int unsigned SYM_COST = PAGES_PER_SYM + 1;
+  localparam int unsigned PRACH_COST = PRACH_PAGES + 1;
+  localparam int unsigned DRAIN_MAX = 2 + PAGES_PER_SYM + RX_SYM_QUEUE * SYM_COST +
+      RX_PRACH_QUEUE * PRACH_COST + 3;
+
+  logic        stall;
+  logic        stall_d;
+  logic        flush_d;
+  logic        drain_start;
+  logic        drain_done;
+  logic        drain_wait;
+  logic        drain_wait_r;
+  int unsigned drain_age;
+  int unsigned drain_age_r;
+  int unsigned drain_run;
+  int unsigned drain_run_r;
+  int unsigned out_work;
+  int unsigned drain_work;
+  int unsigned drain_work_r;
+
+  assign stall = i_drain_offer && !i_drain_ret;
+  assign drain_start = i_flush && !flush_d;
+  assign drain_done = !i_busy && !i_out_valid && (i_sym_count == '0) && (i_prach_count == '0);
+  assign drain_wait = drain_start || drain_wait_r;
+  assign drain_age = drain_start ? 0 : drain_age_r;
+  assign drain_run = drain_start ? 0 : drain_run_r;
+
+  always_comb begin
+    if (!i_out_valid) begin
+      out_work = 0;
+    end else if (i_drain_idx >= i_drain_pages) begin
+      out_work = 1;
+    end else begin
+      out_work = 32'(i_drain_pages - i_drain_idx);
+    end
+    drain_work = out_work + 32'(i_sym_count) * SYM_COST + 32'(i_prach_count) * PRACH_COST +
+        32'((i_sym_count != '0) && !i_sym_head) + 32'((i_prach_count != '0) && !i_prach_head) + 1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_d      <= 1'b0;
+      flush_d      <= 1'b0;
+      drain_wait_r <= 1'b0;
+      drain_age_r  <= 0;
+      drain_run_r  <= 0;
+      drain_work_r <= 0;
+    end else begin
+      stall_d      <= stall;
+      flush_d      <= i_flush;
+      drain_wait_r <= drain_wait && !drain_done;
+      drain_age_r  <= (drain_wait && !drain_done) ? drain_age + 1 : 0;
+      drain_run_r  <= (drain_wait && !drain_done) ? drain_run + 32'(!stall) : 0;
+      drain_work_r <= drain_work;
+    end
+  end
+
+  a_drain_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (drain_wait && !drain_done) |-> (drain_run < DRAIN_MAX))
+  else
+    $error(
+        "tba_rxsched: drain not over after %0d cycles, %0d of them not held off",
+        $sampled(drain_age),
+        $sampled(drain_run)
+    );
+
+  a_drain_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (drain_wait && !drain_done && (drain_age == 2)) |-> (drain_work <= DRAIN_MAX - 2))
+  else $error("tba_rxsched: drain holds %0d cycles of work", $sampled(drain_work));
+
+  a_drain_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (drain_wait && !drain_done && (drain_age > 2))
+    |-> (stall_d ? (drain_work <= drain_work_r) : (drain_work < drain_work_r)))
+  else
+    $error(
+        "tba_rxsched: drain cycle %0d left its work at %0d",
+        $sampled(drain_age),
+        $sampled(drain_work)
+    );
+
   // COVER
   c_sym_hand :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) hand && !i_job.prach);
@@ -223,5 +315,8 @@ module tba_rxsched_sva
   c_flush_work :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_drop && (out_pages != '0) && ((sym_live + prach_live) > 2));
+
+  c_drain_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) drain_wait && stall && stall_d);
 
 endmodule
