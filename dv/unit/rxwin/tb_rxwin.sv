@@ -277,6 +277,20 @@ module tb_rxwin;
 
   record_t records[$];
   window_t open_win[N_STREAM][$];
+
+  // TAIL TIMING
+  // A window's tail is its last TAIL_SAMPLES samples. The scheduler must see
+  // it from the third cycle after the tail's first beat, and we hold it until
+  // the window's last beat, which needs no assumption on when the flag falls.
+  localparam int unsigned TAIL_SAMPLES = 264;
+  localparam int unsigned TAIL_LAG = 3;
+
+  bit     tail_open[N_STREAM];
+  int     tail_age[N_STREAM];  // cycles since the tail's first beat
+  logic   tail_now;  // a window is in its tail in this cycle and the flag is not lifted
+  bit     tail_prev;
+  int     tail_starts;  // PRACH jobs started in a window's tail
+  int     tail_clear_starts;  // PRACH jobs started outside every tail
   int      finish_order[$];
   window_t expect_sym[int];
   int      capture_of[int];
@@ -502,6 +516,11 @@ module tb_rxwin;
       if (open_win[stream].size() != 0 && aligned_on) begin
         window_t w;
         w = open_win[stream][0];
+        if (w.start + NFFT - TAIL_SAMPLES == n && admit_of.exists(record_key(w.rec))
+            && admit_of[record_key(w.rec)]) begin
+          tail_open[stream] = 1'b1;
+          tail_age[stream]  = 0;
+        end
         if (w.start - ARM_AHEAD == n) model_admit(w.rec);
         if (w.start == n) check_refused_start(stream, w);
         if (w.start + NFFT - 1 == n) begin
@@ -518,6 +537,16 @@ module tb_rxwin;
       end
     end else begin
       beat <= '0;
+    end
+    tail_now <= 1'b0;
+    foreach (tail_open[s]) begin
+      if (tail_open[s] && tail_age[s] >= TAIL_LAG && !tail_off) tail_now <= 1'b1;
+    end
+    foreach (tail_open[s]) begin
+      if (tail_open[s]) tail_age[s]++;
+      if (tail_open[s] && stream == s && driving
+          && (open_win[s].size() == 0 || open_win[s][0].start + NFFT - TAIL_SAMPLES > n))
+        tail_open[s] = 1'b0;
     end
     arm_blackout = 1'b0;
     foreach (open_win[s]) begin
@@ -559,6 +588,7 @@ module tb_rxwin;
     aligned_on = 1'b1;
     records_on = 1'b1;
     foreach (open_win[s]) open_win[s].delete();
+    foreach (tail_open[s]) tail_open[s] = 1'b0;
     finish_order.delete();
     build_records();
   endtask
@@ -628,6 +658,7 @@ module tb_rxwin;
   int         prach_waiting;  // PRACH jobs pushed and not yet taken by the FFT
   int         gate_hits;  // PRACH jobs taken in the cycle after a symbol push
   int         tail_holds;  // cycles in a window's tail with a PRACH job waiting
+  bit         flush_recent;  // a flush in this or the cycle before
   bit         ready_now;
 
   function automatic int page_count(input rx_job_t job);
@@ -722,10 +753,25 @@ module tb_rxwin;
         if (sym_waiting.size() != 0 && sym_waiting[0] <= cycle - 2)
           fail("PRACH job offered while a symbol job waits");
       end
+
+      // Tail rule: a PRACH job offered now was loaded in the cycle before.
+      // Flush drains are exempt and so are the cycles just after one.
+      if (fft_job_valid && fft_job.prach && (!fft_valid_q || fft_taken_q) && flush_cycles == 0
+          && !flush_recent) begin
+        if (tail_prev) begin
+          tail_starts++;
+          fail($sformatf("PRACH job of stream %0d started in cycle %0d, inside a window's last %0d samples",
+                         fft_job.stream, cycle - 1, TAIL_SAMPLES));
+        end else begin
+          tail_clear_starts++;
+        end
+      end
+      tail_prev = tail_now;
       fft_valid_q = fft_job_valid;
       fft_taken_q = fft_job_valid && fft_job_ready;
 
       // flush monitor
+      flush_recent = flush || flush_cycles != 0;
       if (flush) begin
         if (flush_cycles == 0) queued_at_flush = sym_waiting.size();
         flush_cycles++;
@@ -1392,6 +1438,11 @@ module tb_rxwin;
     cap_returned = 0;
     gate_hits = 0;
     tail_holds = 0;
+    tail_starts = 0;
+    tail_clear_starts = 0;
+    tail_prev = 1'b0;
+    flush_recent = 1'b0;
+    foreach (tail_open[s]) tail_open[s] = 1'b0;
     tail_off = 1'b0;
     ret_meets = 0;
     lost_late = 0;
@@ -1446,6 +1497,8 @@ module tb_rxwin;
     if (prach_on && !cap_ret_sync) begin
       $display("%0s: %0d cycles with a PRACH job held in a window's tail", test_name, tail_holds);
       if (tail_holds == 0) fail("no PRACH job was held in a window's tail");
+      $display("%0s: %0d PRACH jobs started outside a window's tail, %0d inside", test_name, tail_clear_starts,
+               tail_starts);
     end
     if (prach_gate) begin
       $display("%0s: %0d PRACH jobs taken just after a symbol push with another PRACH job waiting", test_name,
