@@ -1173,6 +1173,14 @@ module tb_rxwin;
         adv[1] = '{90, 90};
         stall_pct = 10;
       end
+      "prach_tail": begin
+        n_frames = 1;
+        prach_on = 1'b1;
+        adv[0] = '{30, 30};
+        adv[1] = '{90, 90};
+        cap_gap_min = 2500;
+        cap_gap_max = 3500;
+      end
       "exhaust": begin
         n_frames = 3;
         prach_on = 1'b1;
