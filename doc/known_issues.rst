@@ -125,11 +125,16 @@ reason.
        (``formal/rxsched.sby``) cuts out the page allocator, compares jobs
        on 15 of their bits, and proves one hand-off or drop per pushed job,
        not one job per stream of each admitted record, which only
-       ``tb_rxwin`` checks. It has no property that a drain ends: a planted
-       fault that stops symbol loads during the drain was not caught, and
-       neither was a drain that ends with jobs still queued, which behaves
-       the same while the flush is held. The two proofs take about 3 and
-       1.5 minutes of CPU in CI.
+       ``tb_rxwin`` checks. Its drain bound is proved by induction but
+       leaves out the cycles in which other returns or the packer's frees
+       hold off the drain's return, since nothing bounds them: the drain
+       ends within 237 cycles that were not held off, and a return held
+       more than three cycles in a row is seen in ``tb_rxwin:flush``. A
+       fault that ties the drain's return ready low would therefore not be
+       caught. A drain that ends with jobs still queued cannot be seen at
+       all while the flush is held until the scheduler is idle, and the
+       proof passes with it. The two proofs take about 3 and 1.5 minutes
+       of CPU in CI.
    * - Write master held busy by a one-cycle flush
      - A flush of one cycle, in the cycle after a slot's first block is
        taken, leaves the write master's ``o_busy`` high with nothing in
@@ -161,11 +166,14 @@ reason.
        (``tba_rxwin``) is ruled out by the specification's 17-sample rule
        and flagged by an assertion. They stay uncovered, without exclusions.
    * - Checks that a planted fault showed to be weak
-     - ``tb_rxwin:prach_path`` passes without the tail check on the PRACH
-       load, which ``tb_rx_top:prach0`` and the tail runs catch. The tail
-       runs cannot tell a hold of 260 to 263 samples from the specified 264,
-       because their first format 4 jobs leave at sample 4 of the tail. The
-       frame-periodic release runs send the same samples in every frame, so
+     - With the team's simulator, ``tb_rxwin:prach_path`` passes without
+       the tail check on the PRACH load and without the two tail assertions,
+       because its PRACH jobs are held for other reasons whenever a tail is
+       open. The testbench's own tail check catches the change in
+       ``tb_rxwin:prach_tail`` in both simulators and in ``prach_path`` with
+       Verilator. The tail runs cannot tell a hold of 260 to 263 samples
+       from the specified 264, because their first format 4 jobs leave at
+       sample 4 of the tail. The frame-periodic release runs send the same samples in every frame, so
        a fault that only shows when the data or the NCO phase at a frame
        start change would pass them (the other runs draw both).
    * - Receive behaviour the specification leaves open

@@ -770,6 +770,32 @@ The properties:
   and drops only jobs the flush took. ``p_flush_clean``: once the flush and
   its drain are over, no job the flush took is held. A job is taken by a
   flush if it was held in a flush cycle or pushed in one.
+- ``p_drain_end``: once a flush starts, its drain ends within 237 cycles,
+  not counting the cycles in which a drain return is offered and not taken.
+  The drain has ended when ``o_busy`` is low, both queues are empty and the
+  output register is empty, so the last dropped job has returned its pages.
+  ``p_drain_start`` and ``p_drain_progress`` carry the bound, as described
+  below.
+
+The drain bound is derived from the work left, counted in cycles: one per
+page the output register's job still has to return (one for a lost job),
+nine per queued symbol job and five per queued PRACH job (its pages and its
+load), one per queue whose head is still being fetched from the register
+file, and one for the idle flag. From the third cycle of the flush no unit
+can push, and the work is then at most 8 + 16 x 9 + 16 x 5 + 2 + 1 = 235
+(``p_drain_start``), with a symbol job in the output register and both
+queues full. From then on every cycle whose drain return was taken, or that
+offered none, lowers the work by one or more (``p_drain_progress``), so the
+drain ends by cycle 2 + 235 = 237.
+
+The drain's returns come last at the allocator, after those of the FFT, the
+window unit and the PRACH unit, and the allocator takes no return in a cycle
+with a free from the packer. The proof assumes nothing of these, so the bound
+leaves out the cycles they hold the drain off. If each held page return
+waits at most L cycles, the drain ends within 237 + 200 L cycles, since it
+returns at most 200 pages (17 symbol jobs of 8 and 16 PRACH jobs of 4).
+L is not bounded by anything we checked, and in ``tb_rxwin:flush`` a drain
+return waits more than three cycles in a row.
 
 The scheduler cannot tell records apart, so a record is seen as the four
 jobs the window unit pushes for it. With the properties above, each of these
@@ -790,7 +816,7 @@ Assumed of the neighbouring units:
   after a cycle with ``o_busy`` low
 
 Nothing is assumed of the FFT's ready, the tail flag, the takes, the returns
-or the frees.
+or the frees, also for the drain bound.
 
 The sizes are cut down as follows. The page allocator is cut out, so its
 ready, staged page and return ready are free inputs and the proof holds
@@ -811,18 +837,20 @@ Results of ``make formal-rxsched``, whose two tasks run side by side:
      - wall time
    * - ``prove``, k-induction at depth 2
      - PASS, unbounded, every property
-     - 55 to 67 s
+     - 68 to 75 s
    * - ``cover``, depth 16
-     - PASS, 3 of 3 reached: a PRACH job waiting while a symbol job is
-       loaded (step 4), a symbol job handed to the FFT (step 5) and a flush
-       that drops a job with pages while two more are held (step 8)
-     - 13 to 17 s
+     - PASS, 4 of 4 reached: a PRACH job waiting while a symbol job is
+       loaded (step 4), a symbol job handed to the FFT (step 5), a drain
+       return held off for two cycles in a row with another symbol job held
+       (step 6) and a flush that drops a job with pages while two more are
+       held (step 8)
+     - 10 s
    * - ``bmc``, depth 12, run by name only
      - PASS, every property through step 12
-     - 15 s
+     - 21 s
 
-The whole target takes 74 to 92 s of CPU, within the three minutes we aim
-for in CI. The induction needs lemmas (``h_*`` in the harness): each queue's pointers,
+The whole target took 70 to 87 s of CPU in the runs with the drain bound,
+within the two and a half minutes we aim for in CI. The induction needs lemmas (``h_*`` in the harness): each queue's pointers,
 read register and register file against the model's jobs, the output
 register and drain index against the model, the job kinds of the model's
 entries, the idle flag, the flush marks against the drain, and each unit's
@@ -864,15 +892,20 @@ the RTL with one line changed:
    * - idle flag leaves out the queued jobs
      - ``p_drain_page``, 10
    * - drain ends once the output register is empty, queued jobs left
-     - none. With the flush held until the scheduler is idle, the change
-       behaves the same.
+     - none, and ``prove`` passes on the copy. The drain flag is set by the
+       flush in every cycle it is held, and the flush ends only after an idle
+       cycle, when both queues are already empty, so the change cannot be
+       seen at the scheduler's ports or in its state.
    * - no symbol job loaded during the drain
-     - none. The drain then never ends and the flush is held, which only a
-       liveness property would catch.
+     - ``p_drain_progress``, 6. ``p_drain_end`` needs 238 steps to fail and
+       was not run that deep. ``prove`` stops with a failed induction step on
+       ``p_drain_progress``.
+   * - PRACH job held by the tail flag during the drain
+     - ``p_drain_progress``, 6
 
 ``p_live``, ``p_load``, ``p_out_held``, ``p_job``, ``p_hand_fresh``,
-``p_prach_queue`` and ``p_flush_clean`` were not the first to fail under any
-of these changes.
+``p_prach_queue``, ``p_flush_clean``, ``p_drain_end`` and ``p_drain_start``
+were not the first to fail under any of these changes.
 
 Every property also runs as a concurrent assertion in simulation. The
 checker ``tba_rxsched_sva`` (in ``dv/unit/rxsched``) instantiates the same
@@ -888,6 +921,12 @@ since ``tb_rxwin`` pushes its PRACH jobs from a model without promises. With
 the checkers bound, the ``tb_rx_top`` runs ``smoke``, ``prach0``,
 ``prach_skip``, ``prach_relock``, ``prach_relock_mid``, ``relock`` and
 ``pool_high`` and the eleven runs of ``tb_rxwin`` pass in both simulators.
+The drain assertions ``a_drain_end``, ``a_drain_start`` and
+``a_drain_progress`` count the work from the queue counts and heads and the
+drain index, as the harness does. With them bound, the twelve runs of
+``tb_rxwin`` and the ``tb_rx_top`` runs ``smoke``, ``relock`` and
+``prach_relock`` pass in both simulators. The other ``tb_rx_top`` runs named
+above were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -917,10 +956,21 @@ the checkers bound, the ``tb_rx_top`` runs ``smoke``, ``prach0``,
      - ``tb_rxwin:stall``
      - ``a_env_admit`` of the admission checker, before the queue overflows
        and the queue's ``a_no_overflow`` fires
-   * - PRACH job loaded in a window's tail
+   * - no symbol job loaded during the drain
+     - ``tb_rxwin:flush``
+     - ``a_drain_progress`` in drain cycle 46, in both simulators. The
+       team's simulator goes on after an error and also reports
+       ``a_drain_end`` in drain cycle 273 (237 cycles not held off).
+   * - PRACH job loaded in a window's tail, with ``a_prach_not_in_tail`` of
+       the RTL and ``a_prach_tail`` of the checker removed
+     - ``tb_rxwin:prach_tail``
+     - the testbench's tail check, in both simulators (cycle 104,071 with
+       Verilator, 139,574 with the team's simulator)
+   * - the same change
      - ``tb_rxwin:prach_path``
-     - none. The run passes and still counts 1,186 cycles with a PRACH job
-       held in a tail, so that count does not show the tail rule at work.
+     - the testbench's tail check at cycle 139,227 with Verilator. With the
+       team's simulator the run passes, because its PRACH jobs are held by
+       the symbol queue or the gate whenever a tail is open.
 
 Mutants
 -------

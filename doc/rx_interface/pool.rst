@@ -509,7 +509,12 @@ window unit's tail flag reaches the scheduler, except that ``prach_path``
 lifts it in even symbols, where the testbench starts a PRACH capture pair
 700 samples before a window's end to make a PRACH job meet a symbol push.
 That test counts the cycles in which a PRACH job is held in a tail and fails
-if there are none. An FFT
+if there are none. Every run fails if a PRACH job is loaded while a window
+is in its tail, taken from the testbench's own window timing from the third
+cycle after the tail's first beat to the window's last beat. Flushes and
+tails in which ``prach_path`` lifts the flag are left out. ``prach_tail``
+asks for a capture every 2,500 to 3,500 cycles and never lifts the flag, so
+PRACH jobs wait in every tail. An FFT
 model takes one job at a time and reads its samples through the FFT port,
 checking every sample against the record's window start, and returns every
 page past the job's (12N + 255) / 256 kept pages (one or four for PRACH)
@@ -546,6 +551,8 @@ two_carriers     CP types differ per carrier and subframe, FFT_ADV 0 and 127    
 adv_change       FFT_ADV rising and falling by 127 at frame starts              65
 prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  76 to 77
                  symbol pushes in the cycle the FFT port frees
+prach_tail       a PRACH capture every 2,500 to 3,500 cycles, PRACH jobs       77 to 78
+                 waiting in every window's tail
 exhaust          frees held for four symbols: lost jobs with no pages, one      113
                  overrun per lost job, PRACH returns, none lost in the last
                  frame

@@ -154,7 +154,7 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 | Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
 | Line and branch coverage of the RTL (unit and top-level runs of the landing list, each block from its own testbenches) | downlink block 94.4 % of lines (2,786 of 2,950) and 95.5 % of branches (3,492 of 3,658); receive block 94.2 % of lines (3,471 of 3,683) and 94.7 % of branches (3,240 of 3,420); both merged 94.3 % of lines (6,257 of 6,633) and 95.1 % of branches (6,732 of 7,078); at least 90 % each | `make coverage` |
 | Cover bins of the test plan | 128 of 131 hit in CI, all 56 of the receive block among them, the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
-| Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction and its flush drain checked to depth 24 only. The bounded check found a restart from ERROR on a run rise written just before a header error, since fixed (Receive block verification, Write master proof); the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order and flush drops proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation (Receive block verification, Scheduler proof) | `make formal` |
+| Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction and its flush drain checked to depth 24 only. The bounded check found a restart from ERROR on a run rise written just before a header error, since fixed (Receive block verification, Write master proof); the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order, flush drops and a drain that ends within 237 cycles not held off by other page returns proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation (Receive block verification, Scheduler proof) | `make formal` |
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
