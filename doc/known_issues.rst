@@ -57,8 +57,8 @@ reason.
        length read-back of a carrier in ``tba_regs`` (493, reached by
        ``delay_change``). Each depends on a random draw of a case that the
        landing list runs with one seed. The line numbers are those of that
-       RTL, and coverage of the landing list stays at 94.1 % of lines and
-       94.9 % of branches.
+       RTL. On the release 1.1 RTL the landing list gives 94.3 % of lines and
+       95.1 % of branches over both blocks (``make coverage``).
    * - Receive pool without margin at its derived worst case
      - The pool notes derive a need of 113 pages at the worst case (aligned
        carriers, PRACH formats 2 or 3 finishing on all eight streams just

@@ -327,7 +327,7 @@ Measured on the landing list in Verilator (``make coverage``):
      - Result
      - Target
    * - receive block lines
-     - 3,471 of 3,683 (94.2 %)
+     - 3,470 of 3,681 (94.3 %)
      - at least 90 %
    * - receive block branches
      - 3,240 of 3,420 (94.7 %)
@@ -339,7 +339,7 @@ Measured on the landing list in Verilator (``make coverage``):
      - 3,492 of 3,658 (95.5 %)
      - at least 90 %
    * - both blocks merged, lines
-     - 6,257 of 6,633 (94.3 %)
+     - 6,256 of 6,631 (94.3 %)
      - at least 90 %
    * - both blocks merged, branches
      - 6,732 of 7,078 (95.1 %)
@@ -348,8 +348,9 @@ Measured on the landing list in Verilator (``make coverage``):
      - all 56 hit
      - every bin hit or listed with its reason
 
-The 392 receive points left (212 lines and 180 branches, counted per
-instance) fall into these groups:
+The receive points left, 391 on the release RTL (211 lines and 180
+branches, counted per instance), fall into these groups, which were counted
+before the PRACH capture change, when 392 were left:
 
 - The register file's instance in ``tb_rx_regs_hdr`` (137 points), which
   checks the C header's values and writes all ones to every register and

@@ -16,9 +16,10 @@ two-carrier small-cell SoC, in two blocks on one 491.52 MHz clock.
   pool, allocator, AXI4-Lite slave, counter bank, meters and compression
   rule.
 
-This is version 1.0 of the downlink block. The `VERSION` register (offset 0x004)
-resets to 0x00010000, the value of `TBA_BLOCK_VERSION` in
-`include/tba_regs.h`.
+This is release 1.1 of both blocks. Each block's `VERSION` register (offset
+0x004) resets to 0x00010001, major 1 in bits 31 to 16 and minor 1 in bits 15
+to 0, the value of `TBA_BLOCK_VERSION` in `include/tba_regs.h` and of
+`TBA_RX_BLOCK_VERSION` in `include/tba_rx_regs.h`.
 
 ```
   AXI4-Lite --> tba_regs ---- frame bank, commands, counters ---- tba_timer <-- i_frame_pulse
@@ -127,12 +128,19 @@ runs both lists, every line in both simulators, and a release passes it.
 release list and `make rx-release` the receive top level's release list, both
 in the team's simulator alone.
 
-Before a release, besides `make regress`, `make synth` synthesizes the whole
-design and reports its storage, `make equiv-synth-tba_top` proves the
-synthesized design equal to its RTL, and `make pnr`, `make equiv` and
-`make gatesim` lay out every unit, prove each routed netlist equal to its RTL
-and run the synthesized top from an unknown state. Layout runs unit by unit
-at full size from `syn/config.mk` and `syn/tba.sdc`.
+Before a release, besides `make regress`, `make synth` synthesizes both
+blocks and reports their storage, `make equiv-synth-tba_top` and
+`make equiv-synth-tba_rx_top` prove each synthesized block equal to its RTL,
+`make pnr` and `make equiv` lay out every unit of both blocks and prove each
+routed netlist equal to its RTL (`make pnr-rx` and `make equiv-rx` for the
+receive block's units alone), and `make gatesim`, `make gatesim-top`,
+`make gatesim-rx` and `make gatesim-rx-top` run each synthesized block from
+an unknown state through reset and through its top-level `smoke` run. Layout
+runs unit by unit at full size from `syn/config.mk` and `syn/tba.sdc`. The
+receive block splits into its eleven units and its page pool, which
+`tba_rx_pool` builds at the block's 113 pages, and only the top level's glue
+(the busy flags and the multiplexer of the pool's write port) stays outside
+them.
 
 The machine needs the tools listed in `tools/README.rst`, Python 3 with the
 packages of `requirements-dev.txt` (CI installs them), and `FLOW_HOME`
@@ -140,27 +148,33 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 
 ## Measured results
 
+Unless a row says otherwise, the figures were measured on the release 1.1
+RTL, commit 607d666 ("Receive ring: the slot-size limit compared as a signed
+number ..."). Later commits change the testbenches, the proofs and documents
+only. Rows marked 928d228 were measured on that commit, whose RTL differs
+from the release only in the two VERSION constants (read by `tba_regs` and
+`tba_rx_regs`, both laid out again on the release RTL) and in the receive
+write master and PRACH capture (both laid out again, see the implementation
+notes).
+
+Downlink block:
+
 | Target | Figure | Make target |
 |---|---|---|
 | Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.10 to 70.18 dB per antenna in both simulators (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
 | Per-symbol and per-sample error, CFR bypassed, every top-level accuracy run | every symbol above its floor (error power at most 4.1 LSB^2, worst 1.19), largest sample error 4.2 LSB (at most 9.5 LSB) over the CI runs of both simulators | `make test` (`tb_top:*` with `check_accuracy.py`) |
 | CFR at an 8 dB threshold | PAPR at 1e-4 8.00 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.54 % per carrier (at most 5 %), both simulators | `make test` (`tb_top:cfr_papr`) |
-| Timing over 20 frames at full load, read latency random up to 2 us (current RTL) | FDD with all eight streams sending: 98,410,077 cycles from the lock in both simulators, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1 in the team's simulator (2,603 and 2,621 in Verilator, which draws its own timing), every sample within its bounds (largest error 2.7 LSB), worst symbol 68.70 dB (68.49 dB), all error counters 0. TDD with DwPTS changes: 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB (65.75 dB), all error counters 0 | `make regress`, `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
-| Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
-| Synthesis of the whole design at the slow corner | 287,206 cells, +45 ps estimated setup slack at 491.52 MHz | `make synth` |
-| Synthesized design against RTL (release 1.0 RTL) | proved equal (445 outputs and 8,337 macro pins compared) | `make equiv-synth-tba_top` |
-| Unit layouts at both corners (current RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
-| Routed netlists against RTL (current RTL) | all 12 units proved equal | `make equiv` |
-| Synthesized top at gate level (release 1.0 RTL) | leaves reset from unknown state with all 13 control outputs known; passes the top-level `smoke` test | `make gatesim`, `make gatesim-top` |
-| Line and branch coverage of the RTL (unit and top-level runs of the landing list, each block from its own testbenches) | downlink block 94.4 % of lines (2,786 of 2,950) and 95.5 % of branches (3,492 of 3,658); receive block 94.2 % of lines (3,471 of 3,683) and 94.7 % of branches (3,240 of 3,420); both merged 94.3 % of lines (6,257 of 6,633) and 95.1 % of branches (6,732 of 7,078); at least 90 % each | `make coverage` |
-| Cover bins of the test plan | 128 of 131 hit in CI, all 56 of the receive block among them, the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
-| Proofs | page allocator, scheduler progress and the scheduler's hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction and its flush drain checked to depth 24 only. The bounded check found a restart from ERROR on a run rise written just before a header error, since fixed (Receive block verification, Write master proof); the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order, flush drops and a drain that ends within 237 cycles not held off by other page returns proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation (Receive block verification, Scheduler proof) | `make formal` |
-| Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
+| Timing over 20 frames at full load, read latency random up to 2 us (928d228) | FDD with all eight streams sending: 98,411,019 cycles from the lock, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1, worst symbol 68.70 dB, largest sample error 3.7 LSB (at most 9.5 LSB), all 13 error counters 0. TDD with DwPTS changes: 98,410,765 cycles, 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, largest sample error 4.0 LSB, all counters 0. Both in the team's simulator | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
+| Relock to the old pulse train and to one cycle off it (928d228) | both pass the accuracy check after the second lock, worst symbol 70.19 and 69.99 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
-| Relock to the old pulse train and to one cycle off it (current RTL) | both pass the accuracy check after the second lock, worst symbol 69.99 dB | `make regress`, `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
-| CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores, otherwise idle), both blocks, landing list of 293 lines (289 runs in the team's simulator, 291 in Verilator); the release list adds 67 lines | 16.3 minutes of wall time and 74.5 core-minutes of user and system time (at most 30 minutes and 120 core-minutes) | `make ci` |
 | IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
+| Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
+| Synthesis at the slow corner | 286,246 cells, 71,102 flip-flops, +10 ps estimated setup slack at 491.52 MHz | `make synth` |
+| Synthesized block against RTL | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
+| Unit layouts at both corners (928d228, `tba_regs` on the release RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
+| Routed netlists against RTL (as the layouts) | all 12 units proved equal | `make equiv` |
+| Synthesized block at gate level | leaves reset from unknown state with all 13 control outputs known; passes `tb_top:smoke` with its accuracy check (600,656 cycles, 70.20 to 70.22 dB) | `make gatesim`, `make gatesim-top` |
 
 Receive block:
 
@@ -169,28 +183,33 @@ Receive block:
 | Accuracy, uncompressed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types, ADC at about -10 dBFS | worst symbol per stream 69.48 to 72.29 dB (at least 60 dB), every bin within its derived bound, both simulators | `make test` (`tb_rx_top:full_accuracy`) |
 | Compressed RBs | every RB within its bound (largest error 0.91 of the bound), worst symbol per stream 49.3 to 52.1 dB, as the 9-bit mantissas allow | `make test` (`tb_rx_top:comp`) |
 | PRACH, formats 0 to 4 | worst repetition per run 64.8 dB (format 0), 64.8 dB (1), 63.8 dB (2), 62.9 dB (3), 65.2 dB (4) (at least 60 dB), preamble found at its sent delay on every antenna | `make test` (`tb_rx_top:prach0` to `prach4`) |
-| PRACH ring full, relock during a capture, skipped occasions | no write for a slot that finds its ring full, counter and interrupt, the next slot written with the next sequence number; no slot of a cut occasion and every page back before the new lock; skip counter and no slot for a skipped occasion, the running one checked against the model | `make test` (`tb_rx_top:prach_ring_full`, `prach_relock`, `prach_relock_mid`, `prach_skip`) |
-| 20 frames at full load, write latency random up to 2 us with back-pressure and stalls on AW and W, the same frame of samples in every frame | FDD, all eight streams receiving every symbol, format 0 in every subframe of both carriers: 98,436,268 cycles, 2,803 and 2,802 symbols and 200 repetitions checked per stream on carriers 0 and 1, worst symbol per stream 71.95 to 72.77 dB, worst repetition 63.28 to 64.24 dB, preamble found on every antenna, every counter 0, the same in both simulators | `make regress`, `make rx-release` (`tb_rx_top:fdd_full20`) |
+| PRACH job push after the last sequence sample | at most 3,356 cycles for formats 0 to 3 (at most 3,600) and 269 to 270 for format 4 (at most 270) over the runs measured; the bound is checked in every `tb_prach` and `tb_rx_top` run of both simulators | `make test` (`tb_prach:*`, every `tb_rx_top` PRACH run) |
+| 20 frames at full load, write latency random up to 2 us with back-pressure and stalls on AW and W, the same frame of samples in every frame | FDD, all eight streams receiving every symbol, format 0 in every subframe of both carriers: 98,436,268 cycles, 2,803 and 2,802 symbols and 200 repetitions checked per stream on carriers 0 and 1, worst symbol per stream 71.95 to 72.77 dB, worst repetition 63.28 to 64.24 dB, preamble found on every antenna, every counter 0, fewest free pages 15 of 113, the same in both simulators | `make regress`, `make rx-release` (`tb_rx_top:fdd_full20`) |
 | Four frames each of TDD with two UpPTS symbols and format 4, and of formats 2 and 3 on the two carriers, under the same bus | TDD: 320 and 328 symbols and 8 repetitions per stream, worst symbol 49.83 dB on the compressed carrier and 72.13 dB on the other, worst repetition 68.19 dB. Formats 2 and 3: 482 and 522 symbols, 40 and 24 repetitions per stream, worst symbol 72.07 dB, worst repetition 63.11 dB, 4 skipped occasions counted as expected. Every other counter 0, both simulators | `make regress`, `make rx-release` (`tb_rx_top:tdd_uppts_f4`, `prach23_both`) |
+| PRACH ring full, relock during a capture, skipped occasions | no write for a slot that finds its ring full, counter and interrupt, the next slot written with the next sequence number; no slot of a cut occasion and every page back before the new lock; skip counter and no slot for a skipped occasion, the running one checked against the model | `make test` (`tb_rx_top:prach_ring_full`, `prach_relock`, `prach_relock_mid`, `prach_skip`) |
 | Pool high-water, aligned carriers with write back-pressure | 69 pages in use, exactly the derived figure, 113 pages | `make test` (`tb_rx_top:pool_high`) |
 | Pool at the derived worst case: aligned carriers, format 2 finishing on all eight streams just after the symbol windows, write channel stopped 2 us in each job, FFT_ADV rising by 127 at that frame start | 113 pages in use of 113 (derived need 113, margin 0), 4,386 cycles after the windows end, no window or capture lost, every slot checked against the model | `make test` (`tb_rx_top:pool_worst`) |
-| PRACH tail rule: a PRACH job ready in the sample before a window's tail, and at the first, a middle and the last sample of the tail | no PRACH job started in a tail or ahead of a symbol job; jobs started 13 and 9 cycles before a tail, held from tail samples 0.9, 4.9, 132.1 and 262.5, started as soon as the window's symbol jobs had gone, both simulators | `make test` (`tb_rx_top:prach_tail_before`, `prach_tail_edge`, `prach_tail_first`, `prach_tail_mid`, `prach_tail_last`) |
+| PRACH tail rule | no PRACH job started in a tail or ahead of a symbol job; jobs started 13 and 9 cycles before a tail, held from tail samples 0.94, 4.9, 132.1 and 262.5, started as soon as the window's symbol jobs had gone; with the hold planted at 0, 1, 100, 258 to 263, 265 or 270 samples instead of 264 a run fails, both simulators | `make test` (`tb_rx_top:prach_tail_edge`, `prach_tail_before`, `prach_tail_first`, `prach_tail_mid`, `prach_tail_last`) |
 | Ring stop, placement and CLEAR | a ring stopped with a slot in progress reads STOPPING until that slot is published, then STOPPED, and writes nothing; placement writes ignored while running; SLOTS stored as 2 and 1,024 at its limits; CLEAR gives PROD 0, CONS 0 and RING_ERR_SLOT 0 with the sequence number kept, and the first slot after the restart is slot 0 | `make test` (`tb_rx_top:ring_stop`) |
+| Slot size | slots refused with a slot-size event when the data does not fit the block stride or the slot stride, a slot stride below three block strides included | `make test` (`tb_rxdma:size`, `tb_rx_top:reconfig_small`, `prach_size`) |
 | ADC meters through the register map | peak and clip count of every antenna since a clear within the driven samples' bounds, power equal to the sum over one window of 256 driven samples, clip level and window taken by the lock's commit | `make test` (`tb_rx_top:meters`) |
 | Saturation status | only the saturating symbol's antenna is marked, in one symbol of one stream, in four symbols of aligned carriers with neighbours of both carriers back to back in the FFT, before PRACH jobs, and from the first FFT stages on | `make test` (`tb_rx_top:sat_one`, `sat_neighbours`, `sat_prach`, `sat_early`) |
-| Storage | 1,097,202 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
-| Synthesis at the slow corner | 324,761 cells, +6 ps estimated setup slack at 491.52 MHz | `make synth` |
-| Unit layouts at both corners (current RTL) | all 12 units (the eleven units and the 113-page pool) routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; no fixed die and no RTL change needed | `make pnr-rx` |
-| Routed netlists against RTL (current RTL) | all 12 units proved equal | `make equiv-rx` |
+| Storage | 1,097,166 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
+| Synthesis at the slow corner | 324,271 cells, 102,926 flip-flops, +5 ps estimated setup slack at 491.52 MHz | `make synth` |
+| Synthesized block against RTL | proved equal (125 macros compared at their pins) | `make equiv-synth-tba_rx_top` |
+| Unit layouts at both corners (928d228, `tba_rxdma`, `tba_rx_regs` and `tba_prach` on the release RTL) | all 12 units (the eleven units and the 113-page pool) routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; no fixed die and no RTL change for timing | `make pnr-rx` |
+| Routed netlists against RTL (as the layouts) | all 12 units proved equal | `make equiv-rx` |
+| Synthesized block at gate level | leaves reset from unknown state with all 10 control outputs known; passes `tb_rx_top:smoke` with its model check (122,321 cycles, 4 slots, 68.88 to 73.03 dB) | `make gatesim-rx`, `make gatesim-rx-top` |
 
-Rows marked release 1.0 RTL were measured before the downlink modules
-`tba_dac`, `tba_regs_cnt`, `tba_grid_comp`, `tba_pool` and `tba_fft` came to
-share their logic with the receive block. Those changes keep the downlink's
-behaviour, as its unit and top-level runs show. The whole release list with
-the 20-frame runs passed in both simulators, once on the RTL of the run list
-split (`make regress`: 346 lines, 692 runs, 38.9 minutes of wall time and
-136.6 core-minutes on 8 cores) and again on the current RTL (360 lines, 720
-runs, run in two parts, the receive block's testbenches and the downlink's).
-The layout, equivalence and gate-level runs were not repeated on them.
+Both blocks:
+
+| Target | Figure | Make target |
+|---|---|---|
+| Line and branch coverage of the RTL (unit and top-level runs of the landing list, each block from its own testbenches) | downlink block 94.4 % of lines (2,786 of 2,950) and 95.5 % of branches (3,492 of 3,658); receive block 94.3 % of lines (3,470 of 3,681) and 94.7 % of branches (3,240 of 3,420); both merged 94.3 % of lines (6,256 of 6,631) and 95.1 % of branches (6,732 of 7,078); at least 90 % each | `make coverage` |
+| Cover bins of the test plan | 128 of 131 hit in CI, all 56 of the receive block among them (the PRACH flush bin in `tb_rx_top:prach_relock`'s own data); the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
+| Proofs | page allocator, downlink scheduler progress and hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction, its flush drain checked to depth 24; the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order and flush drops proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation, and its drain ends within 237 cycles that other page returns do not hold off. The write master's proof found a restart from ERROR on a run rise just before a header error and a slot-size check that passed a negative limit, both fixed | `make formal` |
+| Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
+| Release list | every line of both lists passed in both simulators on the release RTL: the downlink's 223 lines (446 runs; 70 minutes of wall time and 114 core-minutes with other work on the machine) and the receive block's 149 lines (298 runs). The receive block's release-only lines passed again after the last testbench changes, and the two landing lines added last (`tb_rx_top:prach_tail_edge`, `tb_rxwin:prach_tail`) ran in both simulators in CI | `make regress` |
+| CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), landing list of 301 lines for both blocks, 4 of them run in Verilator alone and 2 in the team's simulator alone, and two testbenches that run once without a list, so 299 runs in the team's simulator and 301 in Verilator; the release list adds 72 lines | 15.5 minutes of wall time and 86.4 core-minutes of user and system time (5,058 s user, 124 s system) on the last commit that changes a test, with other work on the machine; a run one commit set earlier took 25.5 minutes and 77.6 core-minutes under heavier load (at most 30 minutes and 120 core-minutes) | `make ci` |
 
 Open items are listed in `doc/known_issues.rst`.
