@@ -209,7 +209,7 @@ Both blocks:
 | Cover bins of the test plan | 128 of 131 hit in CI, all 56 of the receive block among them (the PRACH flush bin in `tb_rx_top:prach_relock`'s own data); the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
 | Proofs | page allocator, downlink scheduler progress and hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction, its flush drain checked to depth 24; the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order and flush drops proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation, and its drain ends within 237 cycles that other page returns do not hold off. The write master's proof found a restart from ERROR on a run rise just before a header error and a slot-size check that passed a negative limit, both fixed | `make formal` |
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
-| Release list | every line of both lists passed in both simulators on the release RTL: the downlink's 223 lines (446 runs; 70 minutes of wall time and 114 core-minutes with other work on the machine) and the receive block's 149 lines (298 runs). The receive block's release-only lines passed again after the last testbench changes, and the two landing lines added last (`tb_rx_top:prach_tail_edge`, `tb_rxwin:prach_tail`) ran in both simulators in CI | `make regress` |
+| Release list | every line of both lists passed in both simulators on the release RTL: the downlink's 223 lines (446 runs; 70 minutes of wall time and 114 core-minutes with other work on the machine) and the receive block's 149 lines (298 runs; 52 minutes of wall time and 81 core-minutes, beside other work). The receive block's release-only lines passed again after the last testbench changes, and the two landing lines added last (`tb_rx_top:prach_tail_edge`, `tb_rxwin:prach_tail`) ran in both simulators in CI | `make regress` |
 | CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), landing list of 301 lines for both blocks, 4 of them run in Verilator alone and 2 in the team's simulator alone, and two testbenches that run once without a list, so 299 runs in the team's simulator and 301 in Verilator; the release list adds 72 lines | 15.5 minutes of wall time and 86.4 core-minutes of user and system time (5,058 s user, 124 s system) on the last commit that changes a test, with other work on the machine; a run one commit set earlier took 25.5 minutes and 77.6 core-minutes under heavier load (at most 30 minutes and 120 core-minutes) | `make ci` |
 
 Open items are listed in `doc/known_issues.rst`.
