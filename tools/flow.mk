@@ -4,8 +4,10 @@
 # SIMULATION
 # The test runner fills in {flist}, {top}, {seed} and {plusargs}.
 SIM_NAME      := poppy
-SIM_CMD       := poppy sim --timescale 1ns/1ps -f {flist} --top {top} --seed {seed} {plusargs}
-SIM_RANDOM_CMD := poppy sim --timescale 1ns/1ps -f {flist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module tba_top {plusargs}
+# A failing run ends at its 50th error rather than at its watchdog
+SIM_ERRORS    := --stop-after-errors 50
+SIM_CMD       := poppy sim --timescale 1ns/1ps $(SIM_ERRORS) -f {flist} --top {top} --seed {seed} {plusargs}
+SIM_RANDOM_CMD := poppy sim --timescale 1ns/1ps $(SIM_ERRORS) -f {flist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module tba_top {plusargs}
 
 # SYNTHESIS LINT (elab)
 SYN_LINT      := gatesyn lint --rules chip --no-latches --check-all
@@ -66,7 +68,7 @@ FLOW_GATE_TOP     = tb_gate_reset
 FLOW_GATE_TOP_LIST = dv/gate/gate_top.f
 FLOW_GATE_TOP_RUN  = tb_top:smoke
 FLOW_GATE_TIMEOUT ?= 14400
-FLOW_GATE_SIM_CMD  = poppy sim --timescale 1ns/1ps -nospecify -f $(FLOW_GATE_TOP_LIST) \
+FLOW_GATE_SIM_CMD  = poppy sim --timescale 1ns/1ps $(SIM_ERRORS) -nospecify -f $(FLOW_GATE_TOP_LIST) \
                      --top {top} --seed {seed} {plusargs}
 FLOW_GATE_NETLIST ?= $(FLOW_DIR)/unit/tba_top/tba_top.v
 FLOW_CELL_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -154,7 +156,7 @@ FLOW_RX_GATE_TOP_LIST  = dv/gate/gate_rx_top.f
 FLOW_RX_GATE_TOP_RUN   = tb_rx_top:smoke
 FLOW_RX_GATE_TIMEOUT  ?= 14400
 FLOW_RX_GATE_NETLIST  ?= $(FLOW_DIR)/unit/tba_rx_top/tba_rx_top.v
-FLOW_RX_GATE_SIM_CMD   = poppy sim --timescale 1ns/1ps -nospecify -f $(FLOW_RX_GATE_TOP_LIST) \
+FLOW_RX_GATE_SIM_CMD   = poppy sim --timescale 1ns/1ps $(SIM_ERRORS) -nospecify -f $(FLOW_RX_GATE_TOP_LIST) \
                          --top {top} --seed {seed} {plusargs}
 
 define FLOW_RX_GATE_RULES
