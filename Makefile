@@ -29,8 +29,8 @@ all: lint elab test
 # coverage report on the second simulator's data.
 ci:
 	$(MAKE) --no-print-directory -j$(NPROC) lint-verilator lint-slang elab test-model formal
-	$(MAKE) --no-print-directory test-sim
-	$(MAKE) --no-print-directory test-verilator
+	$(MAKE) --no-print-directory test-sim RUN_FLAGS=--lean
+	$(MAKE) --no-print-directory test-verilator RUN_FLAGS=--lean
 	$(MAKE) --no-print-directory mutants
 	$(MAKE) --no-print-directory coverage
 
@@ -59,12 +59,15 @@ elab-%:
 # TESTS
 # A landing runs the .tests lists: every distinct case once, with a line kept
 # to one simulator by @in= (the frame-long runs). A release runs the .release
-# lists too, every line in both simulators.
+# lists too, every line in both simulators. CI runs lean (RUN_FLAGS=--lean):
+# a passing run keeps its logs and coverage data, and a model keeps its binary.
+RUN_FLAGS ?=
+
 test: test-model test-sim test-verilator
 
 test-sim:
 	$(PYTHON) dv/run_tests.py --sim template --label $(SIM_NAME) --sim-cmd '$(SIM_CMD)' \
-	    --jobs $(NPROC) $(TESTS)
+	    --jobs $(NPROC) $(RUN_FLAGS) $(TESTS)
 
 # The second simulator runs with coverage counting, so its data serves the
 # coverage report without another run. Every passing run, unit or top level,
@@ -72,7 +75,7 @@ test-sim:
 test-verilator:
 	rm -rf $(BUILD)/test/verilator/*/*/coverage.dat
 	$(PYTHON) dv/run_tests.py --sim verilator --coverage --label verilator --jobs $(NPROC) \
-	    --timeout 1800 $(TESTS)
+	    --timeout 1800 $(RUN_FLAGS) $(TESTS)
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model dv/rxmodel dv/unit/ddc dv/unit/prach

@@ -15,6 +15,9 @@ import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+from runlog import run_logged  # noqa: E402
+
 PASS_LINE = re.compile(r"^\s*RESULT: PASS\b", re.MULTILINE)
 TOP_FOLDERS = ("top", "rxtop")
 
@@ -114,15 +117,39 @@ def run_cmd(cmd, log, timeout, cwd, env=None):
     start = time.time()
     with open(log, "a") as out:
         out.write("$ " + " ".join(cmd) + "\n")
-        out.flush()
-        try:
-            proc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
-                                  timeout=timeout, env=env)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
+    code = run_logged(cmd, log, timeout, cwd, env)
+    if code is None:
+        with open(log, "a") as out:
             out.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
-            code = -1
+        code = -1
     return code, time.time() - start
+
+
+# A lean run keeps what a report or a later step reads: the logs, each passing
+# run's coverage data and small result files, and the model binaries. The
+# stimulus and capture files of a passing run and the build's objects and
+# precompiled headers go, so the whole landing list fits in a few hundred MB.
+# A failing run keeps every file.
+LEAN_KEEP_BYTES = 256 << 10
+
+
+def prune_run(rundir):
+    for path in sorted(rundir.iterdir()):
+        if path.is_dir():
+            shutil.rmtree(path, ignore_errors=True)
+        elif (path.suffix != ".log" and path.name != "coverage.dat"
+              and path.stat().st_size >= LEAN_KEEP_BYTES):
+            path.unlink()
+
+
+def prune_build(mdir):
+    for path in mdir.iterdir():
+        if path.name in ("sim", "built.stamp"):
+            continue
+        if path.is_dir():
+            shutil.rmtree(path, ignore_errors=True)
+        else:
+            path.unlink()
 
 
 # Instrumented builds: line, branch and user coverage of the design, with the
@@ -176,7 +203,7 @@ def compile_cached(cmd):
     return code
 
 
-def verilator_build(flist, top, outdir, extra, log, timeout, build_jobs):
+def verilator_build(flist, top, outdir, extra, log, timeout, build_jobs, lean=False):
     """Compile one testbench once; returns the path of the binary or None."""
     mdir = outdir / "obj" / top
     mdir.mkdir(parents=True, exist_ok=True)
@@ -205,6 +232,8 @@ def verilator_build(flist, top, outdir, extra, log, timeout, build_jobs):
     if code != 0:
         return None
     stamp.write_text(options)
+    if lean:
+        prune_build(mdir)
     return binary
 
 
@@ -259,6 +288,8 @@ def execute(run, args, outdir, builds):
     # only a passing run counts towards coverage
     if status != "PASS":
         coverage.unlink(missing_ok=True)
+    elif args.lean:
+        prune_run(rundir)
     return name, status, why, seconds
 
 
@@ -386,7 +417,7 @@ def run_verilator(runs, quick_tops, args, outdir, record):
         try:
             flags = extra + (QUICK_OPT_FLAGS if top in quick_tops else OPT_FLAGS)
             binary = verilator_build(tops[top]["flist"], top, outdir, flags, blog,
-                                     max(args.timeout, 2400), build_jobs)
+                                     max(args.timeout, 2400), build_jobs, args.lean)
         except Exception as error:
             with open(blog, "a") as out:
                 out.write(f"RUNNER: build of {top} stopped: {error}\n")
@@ -431,6 +462,9 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and user coverage and keep one data file "
                              "per passing run")
+    parser.add_argument("--lean", action="store_true",
+                        help="delete the bulky files of passing runs and the objects of each "
+                             "build, keeping logs, coverage data and binaries")
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="compile jobs of one model (default: the jobs shared among the top-level "
                              "testbenches, and one for each unit testbench)")

@@ -15,6 +15,9 @@ import sys
 import concurrent.futures
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "scripts"))
+from runlog import run_logged  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "column", "old", "new", "test"]
 
@@ -299,17 +302,15 @@ equiv_induct -seq 5
 equiv_status -assert
 """)
     log = workdir / "equiv_yosys.log"
-    with open(log, "w") as out:
-        try:
-            proc = subprocess.run(["yosys", "-q", "-l", str(log.name) + ".full", str(script.name)],
-                                  cwd=workdir, stdout=out, stderr=subprocess.STDOUT, timeout=1800)
-        except subprocess.TimeoutExpired:
-            return row["id"], "TIMEOUT", "equivalence proof did not finish"
+    code = run_logged(["yosys", "-q", "-l", str(log.name) + ".full", str(script.name)], log,
+                      1800, workdir)
+    if code is None:
+        return row["id"], "TIMEOUT", "equivalence proof did not finish"
     full = workdir / (log.name + ".full")
     text = full.read_text(errors="replace") if full.exists() else ""
-    if proc.returncode == 0 and "Equivalence successfully proven!" in text:
+    if code == 0 and "Equivalence successfully proven!" in text:
         return row["id"], "EQUIVALENT", "proved by yosys equiv_simple and equiv_induct"
-    yosys_note = f"yosys exit {proc.returncode}"
+    yosys_note = f"yosys exit {code}"
 
     config = workdir / "equiv.eqy"
     config.write_text(f"""[gold]
@@ -328,17 +329,14 @@ use sat
 depth 5
 """)
     log = workdir / "equiv.log"
-    with open(log, "w") as out:
-        try:
-            proc = subprocess.run(["eqy", "-f", str(config.name)], cwd=workdir, stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=1800)
-        except subprocess.TimeoutExpired:
-            return row["id"], "TIMEOUT", "equivalence proof did not finish"
+    code = run_logged(["eqy", "-f", str(config.name)], log, 1800, workdir)
+    if code is None:
+        return row["id"], "TIMEOUT", "equivalence proof did not finish"
     text = log.read_text(errors="replace")
-    if proc.returncode == 0 and "Successfully proved designs equivalent" in text:
+    if code == 0 and "Successfully proved designs equivalent" in text:
         return row["id"], "EQUIVALENT", f"proved by eqy ({yosys_note}, not proved there)"
     return row["id"], "SURVIVED", (f"equivalence not proved: {yosys_note}; eqy exit "
-                                   f"{proc.returncode}: {tail(log)}")
+                                   f"{code}: {tail(log)}")
 
 
 def find_run(tests_file, run_name):
@@ -360,6 +358,18 @@ def find_run(tests_file, run_name):
                        and not w.startswith(("@post=", "@pre=", "@in="))]
             return words[1], plusargs, pres, checks, unknown
     return None
+
+
+def run_row(row, sim_cmd, outdir, timeout, test=None):
+    """Runs one row; a killed or equivalent row keeps only its logs."""
+    ident, status, why = run_one(row, sim_cmd, outdir, timeout, test)
+    if status in ("KILLED", "EQUIVALENT"):
+        for path in (outdir / row["id"]).iterdir():
+            if path.is_dir():
+                shutil.rmtree(path, ignore_errors=True)
+            elif not path.name.endswith((".log", ".log.full")):
+                path.unlink()
+    return ident, status, why
 
 
 def run_one(row, sim_cmd, outdir, timeout, test=None):
@@ -388,47 +398,36 @@ def run_one(row, sim_cmd, outdir, timeout, test=None):
     for script in pres:
         words = [w[1:] for w in plusargs if w.startswith("+") and "=" in w]
         pre_log = workdir / (pathlib.Path(script).stem + "_pre.log")
-        with open(pre_log, "w") as out:
-            try:
-                proc = subprocess.run([sys.executable, str(workdir / script), str(capture), seed,
-                                       run_name] + words,
-                                      cwd=workdir, stdout=out, stderr=subprocess.STDOUT,
-                                      timeout=timeout)
-            except subprocess.TimeoutExpired:
-                return row["id"], "TIMEOUT", f"{script} hit the wall-clock limit, not a kill"
-        if proc.returncode != 0:
-            return row["id"], "CHECKERR", f"pre-run step {script} failed (exit {proc.returncode})"
+        code = run_logged([sys.executable, str(workdir / script), str(capture), seed, run_name]
+                          + words, pre_log, timeout, workdir)
+        if code is None:
+            return row["id"], "TIMEOUT", f"{script} hit the wall-clock limit, not a kill"
+        if code != 0:
+            return row["id"], "CHECKERR", f"pre-run step {script} failed (exit {code})"
     plusargs = plusargs + [f"+capture_dir={capture}"]
     filled = sim_cmd.format(flist=str(flist), top=top, seed=seed, plusargs="{plusargs}")
     cmd = shlex.split(filled)
     index = cmd.index("{plusargs}")
     cmd = cmd[:index] + plusargs + cmd[index + 1:]
     log = workdir / "run.log"
-    with open(log, "w") as out:
-        try:
-            proc = subprocess.run(cmd, cwd=workdir, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            code = proc.returncode
-        except subprocess.TimeoutExpired:
-            return row["id"], "TIMEOUT", "wall-clock limit, not a kill"
+    code = run_logged(cmd, log, timeout, workdir)
+    if code is None:
+        return row["id"], "TIMEOUT", "wall-clock limit, not a kill"
     text = log.read_text(errors="replace")
     if re.search(r"^\s*RESULT: PASS\b", text, re.MULTILINE) and code == 0:
         # The run passed, so the checks of its run list line decide
         for script in checks:
             check_log = workdir / (pathlib.Path(script).stem + ".log")
-            with open(check_log, "w") as out:
-                try:
-                    proc = subprocess.run([sys.executable, str(workdir / script), str(capture)],
-                                          cwd=workdir, stdout=out, stderr=subprocess.STDOUT,
-                                          timeout=timeout)
-                except subprocess.TimeoutExpired:
-                    return row["id"], "TIMEOUT", f"{script} hit the wall-clock limit, not a kill"
+            check_code = run_logged([sys.executable, str(workdir / script), str(capture)],
+                                    check_log, timeout, workdir)
+            if check_code is None:
+                return row["id"], "TIMEOUT", f"{script} hit the wall-clock limit, not a kill"
             check_text = check_log.read_text(errors="replace")
-            if proc.returncode != 0 and re.search(r"^RESULT: FAIL", check_text, re.MULTILINE):
+            if check_code != 0 and re.search(r"^RESULT: FAIL", check_text, re.MULTILINE):
                 return row["id"], "KILLED", f"{script} failed"
-            if proc.returncode != 0 or not re.search(r"^RESULT: PASS", check_text, re.MULTILINE):
+            if check_code != 0 or not re.search(r"^RESULT: PASS", check_text, re.MULTILINE):
                 # A crash or a missing verdict is no kill
-                return row["id"], "CHECKERR", f"{script} gave no verdict (exit {proc.returncode})"
+                return row["id"], "CHECKERR", f"{script} gave no verdict (exit {check_code})"
         return row["id"], "SURVIVED", ""
     # A compile error names a source line with a lower-case "error:", while a
     # failing run reports through the testbench or an assertion
@@ -521,7 +520,7 @@ def main():
     outdir.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args.sim_cmd, outdir, args.timeout, args.run_as)
+        futures = [pool.submit(run_row, row, args.sim_cmd, outdir, args.timeout, args.run_as)
                    for row in rows if row["test"]]
         for future in concurrent.futures.as_completed(futures):
             ident, status, why = future.result()
