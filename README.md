@@ -167,8 +167,8 @@ Downlink block:
 | Timing over 20 frames at full load, read latency random up to 2 us (928d228) | FDD with all eight streams sending: 98,411,019 cycles from the lock, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1, worst symbol 68.70 dB, largest sample error 3.7 LSB (at most 9.5 LSB), all 13 error counters 0. TDD with DwPTS changes: 98,410,765 cycles, 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, largest sample error 4.0 LSB, all counters 0. Both in the team's simulator | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
 | Relock to the old pulse train and to one cycle off it (928d228) | both pass the accuracy check after the second lock, worst symbol 70.19 and 69.99 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
-| Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
-| IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
+| Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1`, `stress_s2`), `make regress` (`tb_top:stress_s3`, `stress_s4`) |
+| IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_s1`), `make regress` (`tb_fft:grids_s2`, `grids_s3`) |
 | Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis at the slow corner | 286,246 cells, 71,102 flip-flops, +10 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized block against RTL | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
