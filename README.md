@@ -153,9 +153,11 @@ RTL, commit 607d666 ("Receive ring: the slot-size limit compared as a signed
 number ..."). Later commits change the testbenches, the proofs and documents
 only. Rows marked 928d228 were measured on that commit, whose RTL differs
 from the release only in the two VERSION constants (read by `tba_regs` and
-`tba_rx_regs`, both laid out again on the release RTL) and in the receive
+`tba_rx_regs`, both laid out again on the release RTL), in the receive
 write master and PRACH capture (both laid out again, see the implementation
-notes).
+notes), and in the receive pool wrapper `tba_rx_pool`, which came after it.
+The pool unit was laid out on the RTL of commit 7bff076, which adds the
+wrapper, and the release keeps that RTL.
 
 Downlink block:
 
@@ -197,7 +199,7 @@ Receive block:
 | Storage | 1,097,166 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
 | Synthesis at the slow corner | 324,271 cells, 102,926 flip-flops, +5 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized block against RTL | proved equal (125 macros compared at their pins) | `make equiv-synth-tba_rx_top` |
-| Unit layouts at both corners (928d228, `tba_rxdma`, `tba_rx_regs` and `tba_prach` on the release RTL) | all 12 units (the eleven units and the 113-page pool) routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; no fixed die and no RTL change for timing | `make pnr-rx` |
+| Unit layouts at both corners (928d228, `tba_rx_pool` on 7bff076, `tba_rxdma`, `tba_rx_regs` and `tba_prach` on the release RTL) | all 12 units (the eleven units and the 113-page pool) routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; no fixed die and no RTL change for timing | `make pnr-rx` |
 | Routed netlists against RTL (as the layouts) | all 12 units proved equal | `make equiv-rx` |
 | Synthesized block at gate level | leaves reset from unknown state with all 10 control outputs known; passes `tb_rx_top:smoke` with its model check (122,321 cycles, 4 slots, 68.88 to 73.03 dB) | `make gatesim-rx`, `make gatesim-rx-top` |
 
