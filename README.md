@@ -92,9 +92,9 @@ Receive block:
 | `dv/` | unit and top-level testbenches of both blocks, the double-precision models (`dv/model`, `dv/rxmodel`), test runner |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | constraints and layout settings |
-| `doc/` | specifications (`interface.rst`, `rx_interface.rst`), architecture (`architecture.rst`, `rx_architecture.rst`), verification plans, design review, known issues |
+| `doc/` | specifications (`interface.rst`, `rx_interface.rst`), architecture (`architecture.rst`, `rx_architecture.rst`), implementation notes, verification plans, design review, known issues |
 | `tools/` | everything that names the simulator, synthesis, layout and equivalence tools; see `tools/README.rst` |
-| `scripts/` | storage report, mutant draw and run, constant-table generators |
+| `scripts/` | storage and coverage reports, receive pool need, mutant draw and run, filter design and constant-table generators |
 
 ## Building and testing
 
