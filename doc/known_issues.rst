@@ -51,11 +51,11 @@ reason.
        error reason in ``tba_dma_ring`` (lines 263, 266, 272, 444, 481, 512
        and 519, reached by the other seeds of the DMA unit's random and
        error runs), the negative saturation value of the IFFT's butterfly
-       and writer (``tba_fft_bf`` 47, ``tba_fft_writer`` 108, other seeds of
-       ``tb_fft:grids``), the default arms of the twiddle and NCO quadrant
-       cases (``tba_fft_twiddle`` 119, ``tba_mix_nco`` 139) and the window
-       length read-back of a carrier in ``tba_regs`` (493, reached by
-       ``delay_change``). Each depends on a random draw of a case that the
+       and writer (``tba_fft_bf`` 47, ``tba_fft_writer`` 108, the release
+       seeds of ``tb_fft:grids_s1``), the default arms of the twiddle and
+       NCO quadrant cases (``tba_fft_twiddle`` 119, ``tba_mix_nco`` 139) and
+       the window length read-back of a carrier in ``tba_regs`` (493,
+       reached by ``delay_change``). Each depends on a random draw of a case that the
        landing list runs with one seed. The line numbers are those of that
        RTL. On the release 1.1 RTL the landing list gives 94.3 % of lines and
        95.1 % of branches over both blocks (``make coverage``).
@@ -94,9 +94,9 @@ reason.
        window growth at full scale with two full-scale carriers summed on
        one antenna (``win_table_full``), and a stage 1 switch while stage 0
        is bypassed (``cfr_switch_s1``). They run in ``make regress`` only.
-       The receive block's release runs are ``reconfig_ok`` (6 to 100 RBs
-       at a real commit with strides that hold), ``prach_x2_f3`` (format 3
-       in subframe 9 across the PRACH settings commit, where the landing
+       The receive block's frame-long release runs are ``reconfig_ok`` (6
+       to 100 RBs at a real commit with strides that hold), ``prach_x2_f3``
+       (format 3 in subframe 9 across the PRACH settings commit, where the landing
        list's ``prach_x2`` draws format 1), the three frame-periodic runs
        and ``tb_prach_occ:nosof`` (a frame start that never comes).
    * - Receive block laid out unit by unit
