@@ -142,7 +142,8 @@ marked release, ``reconfig_ok``, ``prach_x2_f3``, ``fdd_full20``,
 ``tdd_uppts_f4`` and ``prach23_both``, stand in ``tb_rx_top.release``, which
 ``make rx-release`` and ``make regress`` run.
 
-The ``prach_tail`` runs read the job starts at the scheduler's FFT port
+The top-level tail runs (``prach_tail_*``) read the job starts at the
+scheduler's FFT port
 through a monitor bound into ``tba_rxsched``, and take the window and capture
 timing from the case and the interface specification. A window's tail holds
 from the third cycle after the first beat of sample 1,784 on its earliest
