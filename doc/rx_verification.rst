@@ -677,9 +677,9 @@ that fail and the checker's first assertions, with their cycle.
 
 Of the properties, ``p_one_slot``, ``p_no_stray``, ``p_b_data_known``,
 ``p_hdr_slot``, ``p_prod_clear``, ``p_publish_sf``, ``p_publish_prach``,
-``p_drain_bound``, ``p_aw_fields``, ``p_w_strb``, ``p_queues``,
-``p_bready`` and ``p_reset_quiet`` were not the first to fail under any of
-these changes.
+``p_err_quiet``, ``p_drain_bound``, ``p_burst_4k``, ``p_aw_fields``,
+``p_w_strb``, ``p_in_flight``, ``p_queues``, ``p_bready`` and
+``p_reset_quiet`` were not the first to fail under any of these changes.
 
 The induction work also found a fault of the RTL, since fixed:
 
