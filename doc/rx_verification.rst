@@ -614,11 +614,12 @@ its start (the cover's step 21), but the budget of ``p_drain`` is checked
 only for the work that can be owed within that depth.
 
 To check that each property and lemma can still fail, we planted one-line
-changes in copies of the RTL and ran ``prove`` and the 18 runs of
-``tb_rxdma`` (in the team's simulator, with the checker bound) on each. A
-failure of ``prove`` is one of its induction step, since the base case at
-k = 1 covers the first cycle only. The simulation column gives the runs
-that fail and the checker's first assertions, with their cycle.
+changes in copies of the RTL and ran ``prove`` and the 18 runs that
+``tb_rxdma`` had before ``flush_start`` was added (in the team's simulator,
+with the checker bound) on each. A failure of ``prove`` is one of its
+induction step, since the base case at k = 1 covers the first cycle only.
+The simulation column gives the runs that fail and the checker's first
+assertions, with their cycle.
 
 .. list-table::
    :header-rows: 1
@@ -715,10 +716,10 @@ is RUNNING or STOPPING and ``a_slot_model`` only while the ring has a slot
 in progress. The checker also asserts the assumptions above as
 ``a_env_blk_hold``, ``a_env_blk_beats``, ``a_env_blk_order``,
 ``a_env_b_due`` and ``a_env_bid``. The cut-down sizes are not assumed
-there. With the checker
-bound, the 18 runs of ``tb_rxdma`` (the landing and release lists) and the
-``tb_rx_top`` runs ``smoke``, ``slverr_hdr``, ``slverr_data``, ``ring_full``
-and ``relock`` pass in both simulators.
+there. With the checker bound, the 18 runs of the ``tb_rxdma`` landing and
+release lists before ``flush_start`` was added and the ``tb_rx_top`` runs
+``smoke``, ``slverr_hdr``, ``slverr_data``, ``ring_full`` and ``relock``
+pass in both simulators.
 
 Before the order lemmas were in the checker, three changes were run in
 these tests:
@@ -939,7 +940,8 @@ harness and asserts it as ``a_env_admit`` and ``a_env_push``. It is bound to
 since ``tb_rxwin`` pushes its PRACH jobs from a model without promises. With
 the checkers bound, the ``tb_rx_top`` runs ``smoke``, ``prach0``,
 ``prach_skip``, ``prach_relock``, ``prach_relock_mid``, ``relock`` and
-``pool_high`` and the eleven runs of ``tb_rxwin`` pass in both simulators.
+``pool_high`` and the eleven runs that ``tb_rxwin`` had before
+``prach_tail`` was added pass in both simulators.
 The drain assertions ``a_drain_end``, ``a_drain_start`` and
 ``a_drain_progress`` count the work from the queue counts and heads and the
 drain index, as the harness does. With them bound, the twelve runs of
