@@ -512,8 +512,8 @@ Each testbench has a landing list (``.tests``) and may have a release list
 
 - The landing list holds every distinct case once, with the seed it has
   always had. The other seeds of a case (``crand_s2`` to ``s8``,
-  ``rand_timing_b``, the unit runs ending in ``_s2`` or ``_s3``) stand in
-  the release list.
+  ``rand_timing_b`` and ``rand_timing_c``, the unit runs ending in ``_s2``
+  or ``_s3``) stand in the release list.
 - A run of a frame or more carries ``@in=verilator`` or ``@in=sim`` in the
   landing list and runs there in that simulator alone. Each block keeps at
   most three such runs per landing. The downlink's are ``crand_s1`` and the
