@@ -779,8 +779,11 @@ assertions below firing first.
        ``a_hand_time``, and the descriptor status checks only at the end of
        the run
 
-Thirty one-line mutants, half in control logic, are kept in one table with
-the test that kills each.
+Thirty of the one-line mutants of ``dv/mutants/mutants.tsv`` (M01 to M31,
+M03 having left the table) are the downlink's, half in control logic. Each
+names the test that must catch it or the unit whose equivalence check shows
+it harmless, and a survivor's waiver is in ``dv/mutants/waived.txt``
+(``make mutants``).
 
 Cover points
 ------------
