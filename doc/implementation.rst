@@ -4,8 +4,8 @@ Implementation
 We synthesize the whole design at the slow corner to count its cells,
 estimate its timing and measure its storage, and we prove that netlist
 equal to the RTL. Layout, sign-off timing and the equivalence of routed
-netlists run unit by unit, because the design is about 277,000 cells and a
-single layout is limited to 40,000. Every unit is laid out whole, at full
+netlists run unit by unit, because each block is more than 280,000 cells
+and a single layout is limited to 40,000. Every unit is laid out whole, at full
 size, from one set of flow settings (``syn/config.mk``) and one constraint
 file (``syn/tba.sdc``). The tools behind each target are listed in
 ``tools/README.rst``.
