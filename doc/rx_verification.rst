@@ -142,7 +142,8 @@ marked release, ``reconfig_ok``, ``prach_x2_f3``, ``fdd_full20``,
 ``tdd_uppts_f4`` and ``prach23_both``, stand in ``tb_rx_top.release``, which
 ``make rx-release`` and ``make regress`` run.
 
-The ``prach_tail`` runs read the job starts at the scheduler's FFT port
+The top-level tail runs (``prach_tail_*``) read the job starts at the
+scheduler's FFT port
 through a monitor bound into ``tba_rxsched``, and take the window and capture
 timing from the case and the interface specification. A window's tail holds
 from the third cycle after the first beat of sample 1,784 on its earliest
@@ -613,11 +614,12 @@ its start (the cover's step 21), but the budget of ``p_drain`` is checked
 only for the work that can be owed within that depth.
 
 To check that each property and lemma can still fail, we planted one-line
-changes in copies of the RTL and ran ``prove`` and the 18 runs of
-``tb_rxdma`` (in the team's simulator, with the checker bound) on each. A
-failure of ``prove`` is one of its induction step, since the base case at
-k = 1 covers the first cycle only. The simulation column gives the runs
-that fail and the checker's first assertions, with their cycle.
+changes in copies of the RTL and ran ``prove`` and the 18 runs that
+``tb_rxdma`` had before ``flush_start`` was added (in the team's simulator,
+with the checker bound) on each. A failure of ``prove`` is one of its
+induction step, since the base case at k = 1 covers the first cycle only.
+The simulation column gives the runs that fail and the checker's first
+assertions, with their cycle.
 
 .. list-table::
    :header-rows: 1
@@ -676,9 +678,9 @@ that fail and the checker's first assertions, with their cycle.
 
 Of the properties, ``p_one_slot``, ``p_no_stray``, ``p_b_data_known``,
 ``p_hdr_slot``, ``p_prod_clear``, ``p_publish_sf``, ``p_publish_prach``,
-``p_drain_bound``, ``p_aw_fields``, ``p_w_strb``, ``p_queues``,
-``p_bready`` and ``p_reset_quiet`` were not the first to fail under any of
-these changes.
+``p_err_quiet``, ``p_drain_bound``, ``p_burst_4k``, ``p_aw_fields``,
+``p_w_strb``, ``p_in_flight``, ``p_queues``, ``p_bready`` and
+``p_reset_quiet`` were not the first to fail under any of these changes.
 
 The induction work also found a fault of the RTL, since fixed:
 
@@ -714,10 +716,10 @@ is RUNNING or STOPPING and ``a_slot_model`` only while the ring has a slot
 in progress. The checker also asserts the assumptions above as
 ``a_env_blk_hold``, ``a_env_blk_beats``, ``a_env_blk_order``,
 ``a_env_b_due`` and ``a_env_bid``. The cut-down sizes are not assumed
-there. With the checker
-bound, the 18 runs of ``tb_rxdma`` (the landing and release lists) and the
-``tb_rx_top`` runs ``smoke``, ``slverr_hdr``, ``slverr_data``, ``ring_full``
-and ``relock`` pass in both simulators.
+there. With the checker bound, the 18 runs of the ``tb_rxdma`` landing and
+release lists before ``flush_start`` was added and the ``tb_rx_top`` runs
+``smoke``, ``slverr_hdr``, ``slverr_data``, ``ring_full`` and ``relock``
+pass in both simulators.
 
 Before the order lemmas were in the checker, three changes were run in
 these tests:
@@ -938,7 +940,8 @@ harness and asserts it as ``a_env_admit`` and ``a_env_push``. It is bound to
 since ``tb_rxwin`` pushes its PRACH jobs from a model without promises. With
 the checkers bound, the ``tb_rx_top`` runs ``smoke``, ``prach0``,
 ``prach_skip``, ``prach_relock``, ``prach_relock_mid``, ``relock`` and
-``pool_high`` and the eleven runs of ``tb_rxwin`` pass in both simulators.
+``pool_high`` and the eleven runs that ``tb_rxwin`` had before
+``prach_tail`` was added pass in both simulators.
 The drain assertions ``a_drain_end``, ``a_drain_start`` and
 ``a_drain_progress`` count the work from the queue counts and heads and the
 drain index, as the harness does. With them bound, the twelve runs of

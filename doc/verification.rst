@@ -512,8 +512,8 @@ Each testbench has a landing list (``.tests``) and may have a release list
 
 - The landing list holds every distinct case once, with the seed it has
   always had. The other seeds of a case (``crand_s2`` to ``s8``,
-  ``rand_timing_b``, the unit runs ending in ``_s2`` or ``_s3``) stand in
-  the release list.
+  ``rand_timing_b`` and ``rand_timing_c``, the unit runs ending in ``_s2``
+  or ``_s3``) stand in the release list.
 - A run of a frame or more carries ``@in=verilator`` or ``@in=sim`` in the
   landing list and runs there in that simulator alone. Each block keeps at
   most three such runs per landing. The downlink's are ``crand_s1`` and the
@@ -779,8 +779,11 @@ assertions below firing first.
        ``a_hand_time``, and the descriptor status checks only at the end of
        the run
 
-Thirty one-line mutants, half in control logic, are kept in one table with
-the test that kills each.
+Thirty of the one-line mutants of ``dv/mutants/mutants.tsv`` (M01 to M31,
+M03 having left the table) are the downlink's, half in control logic. Each
+names the test that must catch it or the unit whose equivalence check shows
+it harmless, and a survivor's waiver is in ``dv/mutants/waived.txt``
+(``make mutants``).
 
 Cover points
 ------------

@@ -92,9 +92,9 @@ Receive block:
 | `dv/` | unit and top-level testbenches of both blocks, the double-precision models (`dv/model`, `dv/rxmodel`), test runner |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | constraints and layout settings |
-| `doc/` | specifications (`interface.rst`, `rx_interface.rst`), architecture (`architecture.rst`, `rx_architecture.rst`), verification plans, design review, known issues |
+| `doc/` | specifications (`interface.rst`, `rx_interface.rst`), architecture (`architecture.rst`, `rx_architecture.rst`), implementation notes, verification plans, design review, known issues |
 | `tools/` | everything that names the simulator, synthesis, layout and equivalence tools; see `tools/README.rst` |
-| `scripts/` | storage report, mutant draw and run, constant-table generators |
+| `scripts/` | storage and coverage reports, receive pool need, mutant draw and run, filter design and constant-table generators |
 
 ## Building and testing
 
@@ -153,9 +153,11 @@ RTL, commit 607d666 ("Receive ring: the slot-size limit compared as a signed
 number ..."). Later commits change the testbenches, the proofs and documents
 only. Rows marked 928d228 were measured on that commit, whose RTL differs
 from the release only in the two VERSION constants (read by `tba_regs` and
-`tba_rx_regs`, both laid out again on the release RTL) and in the receive
+`tba_rx_regs`, both laid out again on the release RTL), in the receive
 write master and PRACH capture (both laid out again, see the implementation
-notes).
+notes), and in the receive pool wrapper `tba_rx_pool`, which came after it.
+The pool unit was laid out on the RTL of commit 7bff076, which adds the
+wrapper, and the release keeps that RTL.
 
 Downlink block:
 
@@ -167,8 +169,8 @@ Downlink block:
 | Timing over 20 frames at full load, read latency random up to 2 us (928d228) | FDD with all eight streams sending: 98,411,019 cycles from the lock, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1, worst symbol 68.70 dB, largest sample error 3.7 LSB (at most 9.5 LSB), all 13 error counters 0. TDD with DwPTS changes: 98,410,765 cycles, 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, largest sample error 4.0 LSB, all counters 0. Both in the team's simulator | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
 | Relock to the old pulse train and to one cycle off it (928d228) | both pass the accuracy check after the second lock, worst symbol 70.19 and 69.99 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
-| Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1` to `stress_s4`) |
-| IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_*`) |
+| Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1`, `stress_s2`), `make regress` (`tb_top:stress_s3`, `stress_s4`) |
+| IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_s1`), `make regress` (`tb_fft:grids_s2`, `grids_s3`) |
 | Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis at the slow corner | 286,246 cells, 71,102 flip-flops, +10 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized block against RTL | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
@@ -197,7 +199,7 @@ Receive block:
 | Storage | 1,097,166 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
 | Synthesis at the slow corner | 324,271 cells, 102,926 flip-flops, +5 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized block against RTL | proved equal (125 macros compared at their pins) | `make equiv-synth-tba_rx_top` |
-| Unit layouts at both corners (928d228, `tba_rxdma`, `tba_rx_regs` and `tba_prach` on the release RTL) | all 12 units (the eleven units and the 113-page pool) routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; no fixed die and no RTL change for timing | `make pnr-rx` |
+| Unit layouts at both corners (928d228, `tba_rx_pool` on 7bff076, `tba_rxdma`, `tba_rx_regs` and `tba_prach` on the release RTL) | all 12 units (the eleven units and the 113-page pool) routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; no fixed die and no RTL change for timing | `make pnr-rx` |
 | Routed netlists against RTL (as the layouts) | all 12 units proved equal | `make equiv-rx` |
 | Synthesized block at gate level | leaves reset from unknown state with all 10 control outputs known; passes `tb_rx_top:smoke` with its model check (122,321 cycles, 4 slots, 68.88 to 73.03 dB) | `make gatesim-rx`, `make gatesim-rx-top` |
 
