@@ -7,20 +7,18 @@ SIM_NAME      := poppy
 # A failing run ends at its 50th error rather than at its watchdog
 SIM_ERRORS    := --stop-after-errors 50
 SIM_CMD       := poppy sim --timescale 1ns/1ps $(SIM_ERRORS) -f {flist} --top {top} --seed {seed} {plusargs}
-SIM_RANDOM_CMD := poppy sim --timescale 1ns/1ps $(SIM_ERRORS) -f {flist} --top {top} --seed {seed} --two-state=random:{seed} --two-state-module tba_top {plusargs}
 
 # SYNTHESIS LINT (elab)
 SYN_LINT      := gatesyn lint --rules chip --no-latches --check-all
+# The RAM macros' simulation models are read as the project's own files
+syn_lint_models = $(foreach file,$(1),--ours $(file))
 
 # SYNTHESIS
 SYN           := gatesyn
 SYN_FLAGS     := --same-polarity --threads $(NPROC)
-SYN_VERSION   := gatesyn --version
-SIM_VERSION   := poppy --version
 
 # LAYOUT AND EQUIVALENCE
 PNR_EXE       := laypnr
-EQ            := eqcheck
 
 # Synthesis of the whole design at the slow corner. The caller sets SYN_LIBS
 # (cell libraries first, macros last, since the first sets the time unit),
