@@ -52,7 +52,7 @@ elab: $(addprefix elab-,$(BLOCKS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(SYN_LINT) --top $* $(addprefix --ours ,$(shell cat $(MODEL_LIST))) -f $(call list_of,$*) \
+	$(SYN_LINT) --top $* $(call syn_lint_models,$(shell cat $(MODEL_LIST))) -f $(call list_of,$*) \
 	    > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
 	@tail -n 5 $(BUILD)/elab/$*.log
 
