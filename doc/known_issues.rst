@@ -155,7 +155,7 @@ reason.
      - The receive timer's lock, relock and pulse check follow the downlink
        timer's rules but are written in ``tba_rx_timer`` of their own, since
        sharing them would have meant reworking the released downlink timer.
-       The duplicates tool pairs no logic between the two beyond a few
+       A search for repeated code pairs no logic between the two beyond a few
        lines of the same shape.
    * - RTL points that no run can reach
      - The drop arm of the packer's FIFO (``tba_rxpack_fifo``) is tied off,

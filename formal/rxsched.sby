@@ -10,7 +10,8 @@
 #
 # prove: k-induction at depth 2 with lemmas, an unbounded proof.
 # cover: a symbol job handed off, a PRACH job held while a symbol job is
-#   loaded, and a flush dropping a job with pages while others are held.
+#   loaded, a flush dropping a job with pages while others are held, and a
+#   drain held off for two cycles in a row with symbol jobs queued.
 # bmc (not run by default): every property to depth 12.
 [tasks]
 prove default
