@@ -174,8 +174,8 @@ Downlink block:
 | Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis at the slow corner | 286,246 cells, 71,102 flip-flops, +10 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized block against RTL | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
-| Unit layouts at both corners (928d228, `tba_regs` on the release RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` |
-| Routed netlists against RTL (as the layouts) | all 12 units proved equal | `make equiv` |
+| Unit layouts at both corners (928d228, `tba_regs` on the release RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` (the downlink's 12 of its 24 units) |
+| Routed netlists against RTL (as the layouts) | all 12 units proved equal | `make equiv` (the downlink's 12 of its 24 units) |
 | Synthesized block at gate level | leaves reset from unknown state with all 13 control outputs known; passes `tb_top:smoke` with its accuracy check (600,656 cycles, 70.20 to 70.22 dB) | `make gatesim`, `make gatesim-top` |
 
 Receive block:
