@@ -23,6 +23,7 @@ package tba_env_pkg;
   `include "tba_tests_relock.sv"
   `include "tba_tests_frame.sv"
   `include "tba_tests_stress.sv"
+  `include "tba_tests_regmap.sv"
   `include "tba_tests.sv"
   `include "tba_tests_timing.sv"
 endpackage

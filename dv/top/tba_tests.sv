@@ -199,6 +199,11 @@ class tba_tests extends tba_test_base;
         t.run();
         return;
       end
+      "regmap", "regmap_commit": begin
+        tba_regmap_tests t = new(env);
+        t.run(name);
+        return;
+      end
       default: begin
         env.error({"unknown test ", name});
         env.summary(name);
