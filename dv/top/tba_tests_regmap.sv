@@ -14,6 +14,7 @@ class tba_regmap_tests;
   localparam int IRQ_LOCKED = 14;
   localparam bit [11:0] CNT_PULSE_ERR = 12'h198;
   localparam bit [11:0] CNT_SAT_DAC = 12'h1B0;
+  localparam int NONE = 1000;  // no timed write
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
 
@@ -283,10 +284,7 @@ class tba_regmap_tests;
   // registers, commands while unlocked and unmapped addresses. The block stays unlocked.
   task map_checks();
     bit [31:0] v;
-    bit [31:0] v0;
     longint    taken;
-    longint    r;
-    bit [1:0]  resp;
     bit [11:0] unmapped[$];
 
     // reset values
@@ -440,7 +438,6 @@ class tba_regmap_tests;
   // shadow write on either side of the cut-off.
   task commit_checks();
     bit [31:0] v;
-    longint    taken;
     longint    p1;
     longint    o1;
     longint    p;
@@ -532,7 +529,6 @@ class tba_regmap_tests;
           if (!v[IRQ_COMMIT]) env.error($sformatf("IRQ_STATUS %h in cycle %0d, after the commit cycle", v, k + 1));
         end
       endcase
-      n_checks++;
       rd_expect(12'h008, 32'h0, "CTRL after the commit");
       rd_expect(12'h00C, 32'h1, "STATUS after the commit");
       check_irq((1 << IRQ_COMMIT) | (1 << IRQ_LOCKED), "after the commit");
@@ -549,12 +545,14 @@ class tba_regmap_tests;
     check_clip_window(o + L_OUT, 6000);
     clear_clip_under_strobes();
 
-    // cut-off of the request (update cycle k - 1 commits, k does not) and of
-    // a shadow write (update cycle k is in the bank, k + 1 is not)
-    cut_off(advance2, 0, -1, 1, 0, 1, 1, "request updated in cycle k - 1");
-    cut_off(advance2, 0, 0, 1, 0, 0, 0, "request updated in cycle k");
-    cut_off(advance2, 1, 0, 0, 0, 1, 1, "CLIP_LEVEL updated in cycle k");
-    cut_off(advance2, 1, 0, 0, 1, 1, 0, "CLIP_LEVEL updated in cycle k + 1");
+    // cut-off of the request (update cycle k - 1 commits, k does not, and a
+    // set in k + 1 stays pending) and of a shadow write (update cycle k is in
+    // the bank, k + 1 is not)
+    cut_off(advance2, 0, -1, 1, NONE, 1, 0, 1, "request updated in cycle k - 1");
+    cut_off(advance2, 0, 0, 1, NONE, 0, 1, 0, "request updated in cycle k");
+    cut_off(advance2, 1, 1, 1, NONE, 1, 1, 1, "request pending and set again in cycle k + 1");
+    cut_off(advance2, 1, NONE, 0, 0, 1, 0, 1, "CLIP_LEVEL updated in cycle k");
+    cut_off(advance2, 1, NONE, 0, 1, 1, 0, 0, "CLIP_LEVEL updated in cycle k + 1");
   endtask
 
   // IRQ_STATUS against exp, DAC saturation left out once the clip level of 0
@@ -610,11 +608,11 @@ class tba_regmap_tests;
   endtask
 
   // After a reset: a lock whose first boundary is in cycle k, with the request
-  // written before the lock or updating in k + req_at, and CLIP_LEVEL 0
+  // written before the lock, updating in k + req_at, or both, and CLIP_LEVEL 0
   // written before the lock or updating in k + clip_at. Read in k + 400,
   // before the DAC frame marker, while the DAC unit uses the frame bank as it is.
-  task cut_off(int advance, bit req_before, int req_at, bit clip_before, int clip_at, bit commits, bit counts,
-               string what);
+  task cut_off(int advance, bit req_before, int req_at, bit clip_before, int clip_at, bit commits, bit pending,
+               bit counts, string what);
     longint    p;
     longint    o;
     longint    k;
@@ -628,10 +626,10 @@ class tba_regmap_tests;
     if (req_before) wr(12'h008, 32'h1);
     for (int a = 0; a < 4; a++) wr(12'h20C + 12'(32'h10 * a), 32'h1);
     lock_soon(advance, p, o, k);
-    if (!req_before) write_at(12'h008, 32'h1, k + req_at);
-    if (!clip_before) write_at(12'h064, 32'h0, k + clip_at);
+    if (req_at != NONE) write_at(12'h008, 32'h1, k + req_at);
+    if (clip_at != NONE) write_at(12'h064, 32'h0, k + clip_at);
     env.wait_until(k + 400);
-    rd_expect(12'h008, commits ? 0 : 1, {what, ": CTRL"});
+    rd_expect(12'h008, pending, {what, ": CTRL"});
     check_irq(commits ? (1 << IRQ_COMMIT) | (1 << IRQ_LOCKED) : (1 << IRQ_LOCKED), {what, ":"});
     rd_expect(12'h064, 0, {what, ": CLIP_LEVEL shadow"});
     for (int a = 0; a < 4; a++) rd(12'h20C + 12'(32'h10 * a), c[a], t[a]);
@@ -651,11 +649,12 @@ class tba_regmap_tests;
   // TIME against cycle - O0 in the cycle the read takes its value
   task check_time(longint o0, string when);
     bit [31:0] v;
+    bit [31:0] exp;
     longint    taken;
     rd(12'h024, v, taken);
+    exp = 32'(taken - o0);
     n_checks++;
-    if (v != 32'(taken - o0))
-      env.error($sformatf("%s: TIME %0d in cycle %0d, expected %0d", when, v, taken, 32'(taken - o0)));
+    if (v != exp) env.error($sformatf("%s: TIME %0d in cycle %0d, expected %0d", when, v, taken, exp));
   endtask
 
   // No antenna counts a clipped sample although samples leave the port
