@@ -442,6 +442,22 @@ Test                 Stimulus
                      first frame boundary, delays 0, 63, 17 and 40, DDR latency
                      600 to 983 cycles, checked sample by sample with every
                      stage that takes peaks of its own showing the switch
+``regmap``           the register tables while unlocked: reset value of every
+                     register and table word, writable and reserved bits,
+                     byte strobes, ADVANCE above ADVANCE_MAX, SLVERR on
+                     read-only and unmapped addresses with nothing changed,
+                     counter and meter clears, CTRL commands and a relock
+                     while unlocked, random ``AWPROT`` and ``ARPROT``
+``regmap_commit``    no carrier enabled, so every port sample is zero and a
+                     clip level of 0 counts each one: CLIP_LEVEL 0 held in
+                     the shadow through a lock without a request and through
+                     a pending one, ADVANCE and SFN_INIT written while locked
+                     and taken at the next lock, the commit edge read in the
+                     commit cycle and the cycle after it in four relocked
+                     locks, clip counts from the DAC frame marker on, clears
+                     under strobes, and after resets the request and a shadow
+                     write on each side of the cut-off and a request set
+                     again in the cycle after the commit
 ===================  =========================================================
 
 Relock stress
