@@ -553,6 +553,89 @@ class tba_regmap_tests;
     cut_off(advance2, 1, 1, 1, NONE, 1, 1, 1, "request pending and set again in cycle k + 1");
     cut_off(advance2, 1, NONE, 0, 0, 1, 0, 1, "CLIP_LEVEL updated in cycle k");
     cut_off(advance2, 1, NONE, 0, 1, 1, 0, 0, "CLIP_LEVEL updated in cycle k + 1");
+
+    // table writes around the load of the commit in cycle k
+    table_hold(advance2, 12'h414, 32'hFFFF, -1, 0, "WIN0 tap 5, handshake in k - 1");
+    table_hold(advance2, 12'h5FC, 32'hFFFF, 0, 1, "WIN1 tap 63, handshake in k");
+    table_hold(advance2, 12'h644, '1, 192, 1, "PULSE tap 17, handshake in k + 192");
+    table_hold(advance2, 12'h6FC, '1, 193, 0, "PULSE tap 63, handshake in k + 193");
+    table_hold(advance2, 12'h090, '1, 0, 0, "CAR0_NCO_FREQ, handshake in k");
+  endtask
+
+  // After a reset: a write to addr whose AW and W handshakes are both in cycle
+  // k + at, for a lock whose first boundary commits in cycle k. A held write
+  // updates in k + 194 and a read of the word offered with it returns the old value.
+  task table_hold(int advance, bit [11:0] addr, bit [31:0] mask, int at, bit held, string what);
+    longint    p;
+    longint    o;
+    longint    k;
+    longint    hs;
+    longint    upd = -1;
+    longint    ar_at = -1;
+    longint    want;
+    bit        aw_done = 0;
+    bit        w_done = 0;
+    bit        r_done = !held;
+    bit        b_done = 0;
+    bit [31:0] old = $urandom & mask;
+    bit [31:0] data = ~old;
+    bit [31:0] v;
+    bit [1:0]  bresp;
+    env.pulse.shift_next(-1);
+    env.reset_and_access();
+    repeat (8) @(negedge ctl.clk);
+    wr(12'h018, advance);
+    wr(12'h008, 32'h1);
+    wr(addr, old);
+    lock_soon(advance, p, o, k);
+    hs = k + at;
+    want = held ? k + 194 : hs + 1;
+
+    env.bus.lock();
+    env.wait_until(hs);
+    vif.awvalid <= 1'b1;
+    vif.awaddr <= addr;
+    vif.wvalid <= 1'b1;
+    vif.wdata <= data;
+    vif.wstrb <= 4'hF;
+    vif.bready <= 1'b1;
+    vif.arvalid <= held;
+    vif.araddr <= addr;
+    vif.rready <= 1'b1;
+    while (!(b_done && r_done)) begin
+      @(posedge ctl.clk);
+      if (ctl.cycle > hs + 1000) $fatal(1, "[regmap] %s: write not answered", what);
+      if (vif.awvalid && vif.awready) aw_done = 1;
+      if (vif.wvalid && vif.wready) w_done = 1;
+      if (vif.arvalid && vif.arready) ar_at = ctl.cycle;
+      if (vif.bvalid && upd < 0) begin
+        upd = ctl.cycle;
+        bresp = vif.bresp;
+        b_done = 1;
+      end
+      if (vif.rvalid && !r_done) begin
+        v = vif.rdata;
+        r_done = 1;
+        n_checks++;
+        if (ctl.cycle != ar_at + 3 || vif.rresp != OKAY || v != old)
+          env.error($sformatf("%s: read during the load gave %h with response %0d in cycle %0d, AR in %0d, expected %h",
+                              what, v, vif.rresp, ctl.cycle, ar_at, old));
+      end
+      @(negedge ctl.clk);
+      if (aw_done) vif.awvalid <= 1'b0;
+      if (w_done) vif.wvalid <= 1'b0;
+      if (ar_at >= 0) vif.arvalid <= 1'b0;
+    end
+    @(negedge ctl.clk);
+    env.bus.idle();
+    env.bus.busy = 0;
+    n_checks++;
+    if (upd != want || bresp != OKAY)
+      env.error($sformatf("%s: BVALID in cycle %0d with response %0d, expected in %0d (commit in %0d)", what, upd,
+                          bresp, want, k));
+    else $display("[regmap] %s: BVALID in cycle %0d, commit in %0d", what, upd, k);
+    rd_expect(addr, data & mask, {what, ": the word after the write"});
+    rd_expect(12'h008, 0, {what, ": CTRL after the commit"});
   endtask
 
   // IRQ_STATUS against exp, DAC saturation left out once the clip level of 0
