@@ -456,8 +456,11 @@ Test                 Stimulus
                      commit cycle and the cycle after it in four relocked
                      locks, clip counts from the DAC frame marker on, clears
                      under strobes, and after resets the request and a shadow
-                     write on each side of the cut-off and a request set
-                     again in the cycle after the commit
+                     write on each side of the cut-off, a request set
+                     again in the cycle after the commit, and table writes
+                     with their handshakes in k - 1, k, k + 192 and k + 193
+                     of the commit in cycle k, the held ones read during the
+                     load, beside a write of a shadowed register in k
 ===================  =========================================================
 
 Relock stress
