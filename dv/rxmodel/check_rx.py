@@ -5,6 +5,7 @@ import numpy as np
 
 import fft_range as fr
 import rx_budget as rb
+import rx_edges
 import rx_model as rm
 
 SNR_MIN_DB = 60.0  # uncompressed carriers at 100 RBs
@@ -234,6 +235,7 @@ class Checker:
         self.counters()
         self.overruns(resets)
         self.fft_saturation()
+        rx_edges.check(self)
         if self.checked == 0:
             self.fail("no symbol was checked")
         if any(r["required"] for r in self.case.data.get("prach", [])) and self.prach_checked == 0:

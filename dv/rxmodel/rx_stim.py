@@ -55,6 +55,7 @@ import numpy as np
 from scipy.signal import firwin, resample_poly
 
 import fft_range as fr
+import rx_edges
 import rx_model as rm
 import synth_capture as sc  # dv/model, on the path through rx_model
 
@@ -81,6 +82,7 @@ KEYS.update({key + "_2": int for key in SECOND_LOCK_KEYS})
 KEYS.update({"%s%d_2" % (key, car): int for key in PRACH_CAR_KEYS for car in range(2)})
 KEYS["relock_after_prach"] = int
 KEYS["frames"] = int
+KEYS.update(rx_edges.KEYS)
 IGNORED_KEYS = ("test",)
 
 CHANNEL_MHZ = {6: 1.4, 15: 3.0, 25: 5.0, 50: 10.0, 75: 15.0, 100: 20.0}
@@ -1151,6 +1153,8 @@ def generate(rundir, seed, test, keys=None):
         if not iq[line].any():
             iq[line, 0, 0] = 1
 
+    if rx_edges.kind_of(test):
+        rx_edges.shape(case, iq, keys)
     if test.startswith("sat_"):
         add_saturation(case, iq, skips, keys)
     expect_saturation(case, iq, skips)
