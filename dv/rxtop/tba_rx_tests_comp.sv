@@ -1,0 +1,195 @@
+// ADC meters of the compression edge runs: zero input and a clipped antenna
+class tba_rx_comp_tests;
+  localparam longint CLEAR_AFTER_S0 = 4000;  // rx_edges.py METER_CLEAR_AFTER_S0
+  localparam longint READ_BEFORE_END = 30000;  // rx_edges.py METER_READ_BEFORE_END
+  localparam longint SLACK = 16;  // samples of port-to-meter latency allowed either side
+  localparam int POWER_LOG2 = 10;  // METER_CTRL reset value
+  localparam longint CLIP_LEVEL = 32767;  // CLIP_LEVEL reset value
+  localparam longint unsigned PEAK_MOST = 64'd2147483648;  // I = Q = -32768
+
+  tba_rx_env env;
+  string     name;
+  longint    s0;
+  int        n_full_power;
+
+  function new(tba_rx_env env, string name, longint s0);
+    this.env = env;
+    this.name = name;
+    this.s0 = s0;
+  endfunction
+
+  // Called by the dispatch after its own settings, before the start
+  static task hook(tba_rx_env env, string name, longint s0);
+    tba_rx_comp_tests t;
+    if (!(name inside {"comp_zero", "comp_clip"})) return;
+    t = new(env, name, s0);
+    fork
+      t.meters();
+    join_none
+  endtask
+
+  function bit [11:0] meter_reg(int a, bit [11:0] offset);
+    return tba_rx_pkg::RX_REG_METER_BASE + 12'(16 * a) + offset;
+  endfunction
+
+  function longint line_at(longint c);
+    return (c - env.tcase.adc_first) / 4;
+  endfunction
+
+  function longint part(longint k, int a, bit q);
+    bit [127:0] w;
+    if (k < 0 || k >= env.tcase.adc.size() || env.tcase.skip.exists(int'(k))) return 0;
+    w = env.tcase.adc[k];
+    return q ? longint'($signed(w[32*a+16+:16])) : longint'($signed(w[32*a+:16]));
+  endfunction
+
+  function longint unsigned mag2(longint k, int a);
+    return longint'(part(k, a, 0) * part(k, a, 0) + part(k, a, 1) * part(k, a, 1));
+  endfunction
+
+  function bit clips(longint k, int a);
+    longint i = part(k, a, 0);
+    longint q = part(k, a, 1);
+    return (i < 0 ? -i : i) >= CLIP_LEVEL || (q < 0 ? -q : q) >= CLIP_LEVEL;
+  endfunction
+
+  // CLIPPED STRETCH
+  // Middle of the lines of an antenna whose samples reach the clip level,
+  // -1 when none does
+  function longint clipped_middle(int a);
+    longint first = -1;
+    longint last = -1;
+    for (longint k = 0; k < env.tcase.adc.size(); k++)
+      if (clips(k, a)) begin
+        if (first < 0) first = k;
+        last = k;
+      end
+    return first < 0 ? -1 : (first + last) / 2;
+  endfunction
+
+  // PEAK, CLIP COUNT AND POWER OF EVERY ANTENNA
+  // The meters keep their reset settings. Peak and clip are cleared after
+  // the first frame start and read before the run end, and the power is
+  // read in the middle of each clipped stretch and again at the end.
+  task meters();
+    longint cleared[4];
+    longint middle[4];
+    longint read_at = env.tcase.run_cycles - READ_BEFORE_END;
+    int     hot = -1;
+    while (!env.setup_done) @(negedge env.ctl.clk);
+    expect_reg("METER_CTRL", tba_rx_pkg::RX_REG_METER_CTRL, POWER_LOG2);
+    expect_reg("CLIP_LEVEL", tba_rx_pkg::RX_REG_CLIP_LEVEL, 32'(CLIP_LEVEL));
+    for (int a = 0; a < 4; a++) begin
+      middle[a] = clipped_middle(a);
+      if (middle[a] >= 0) hot = a;
+    end
+    if (name == "comp_clip" && hot < 0) env.error("no antenna reaches the clip level, so the run shows nothing");
+    if (name == "comp_zero" && hot >= 0) env.error("an antenna reaches the clip level in the zero run");
+
+    env.wait_case(s0 + CLEAR_AFTER_S0);
+    for (int a = 0; a < 4; a++) begin
+      env.sw.write(meter_reg(a, tba_pkg::METER_PEAK), 32'd1);
+      cleared[a] = env.now();
+      env.sw.write(meter_reg(a, tba_pkg::METER_CLIP), 32'd1);
+    end
+
+    if (hot >= 0) begin
+      env.wait_case(env.tcase.adc_first + 4 * middle[hot]);
+      check_power(hot);
+    end
+
+    env.wait_case(read_at);
+    for (int a = 0; a < 4; a++) begin
+      bit [31:0] peak;
+      bit [31:0] clip;
+      longint    peak_at;
+      longint    clip_at;
+      env.sw.read(meter_reg(a, tba_pkg::METER_PEAK), peak);
+      peak_at = env.sw.bus.last_ar - env.t0;
+      env.sw.read(meter_reg(a, tba_pkg::METER_CLIP), clip);
+      clip_at = env.sw.bus.last_ar - env.t0;
+      check_peak_clip(a, cleared[a], peak_at, peak, clip_at, clip);
+      check_power(a);
+    end
+    if (name == "comp_clip" && n_full_power == 0)
+      env.error("no power window read was full of clipped samples, so the 48-bit power is untested near its top");
+  endtask
+
+  task expect_reg(string what, bit [11:0] addr, bit [31:0] want);
+    bit [31:0] v;
+    env.sw.read(addr, v);
+    if (v != want) env.error($sformatf("%s reads %0d, expected the reset value %0d", what, v, want));
+  endtask
+
+  function void check_peak_clip(int a, longint clear_at, longint peak_at, bit [31:0] peak, longint clip_at,
+                                bit [31:0] clip);
+    longint unsigned peak_lo = 0;
+    longint unsigned peak_hi = 0;
+    int clip_lo = 0;
+    int clip_hi = 0;
+    for (longint k = line_at(clear_at) - SLACK; k <= line_at(peak_at) + SLACK; k++) begin
+      bit inner = k >= line_at(clear_at) + SLACK && k <= line_at(peak_at) - SLACK;
+      if (mag2(k, a) > peak_hi) peak_hi = mag2(k, a);
+      if (inner && mag2(k, a) > peak_lo) peak_lo = mag2(k, a);
+    end
+    for (longint k = line_at(clear_at) - SLACK; k <= line_at(clip_at) + SLACK; k++) begin
+      bit inner = k >= line_at(clear_at) + SLACK && k <= line_at(clip_at) - SLACK;
+      if (clips(k, a)) begin
+        clip_hi++;
+        if (inner) clip_lo++;
+      end
+    end
+    if (peak < peak_lo || peak > peak_hi)
+      env.error($sformatf("antenna %0d peak %0d, the samples since the clear give %0d to %0d", a, peak, peak_lo,
+                          peak_hi));
+    if (clip < clip_lo || clip > clip_hi)
+      env.error($sformatf("antenna %0d clip count %0d, the samples since the clear give %0d to %0d", a, clip, clip_lo,
+                          clip_hi));
+    if (name == "comp_clip" && clip_lo > 0 && peak_lo != PEAK_MOST)
+      env.error($sformatf("antenna %0d clips but no sample reaches I = Q = -32768, so the peak's top is untested", a));
+    $display("[comp] antenna %0d: peak %0d (%0d to %0d), clip count %0d (%0d to %0d)", a, peak, peak_lo, peak_hi,
+             clip, clip_lo, clip_hi);
+  endfunction
+
+  // Power: the sum over one window of 2^POWER_LOG2 consecutive samples that
+  // ended within one window and SLACK samples before the read
+  task check_power(int a);
+    bit [31:0] hi;
+    bit [31:0] lo;
+    bit [31:0] again;
+    longint    at;
+    longint unsigned power;
+    longint unsigned sum = 0;
+    longint    window = longint'(1) << POWER_LOG2;
+    longint    last;
+    longint    first;
+    int        found = -1;
+    int        n_clipped = 0;
+    env.sw.read(meter_reg(a, tba_pkg::METER_POWER_HI), hi);
+    forever begin
+      env.sw.read(meter_reg(a, tba_pkg::METER_POWER_LO), lo);
+      at = env.sw.bus.last_ar - env.t0;
+      env.sw.read(meter_reg(a, tba_pkg::METER_POWER_HI), again);
+      if (again == hi) break;
+      hi = again;
+    end
+    power = {hi[15:0], lo};
+    last = line_at(at) + SLACK;
+    first = line_at(at) - window - SLACK;
+    for (longint k = first - window + 1; k <= first; k++) begin
+      sum += mag2(k, a);
+      n_clipped += clips(k, a);
+    end
+    for (longint e = first; e <= last; e++) begin
+      if (e > first) sum = sum + mag2(e, a) - mag2(e - window, a);
+      if (sum == power && found < 0) found = int'(line_at(at) - e);
+    end
+    if (found < 0)
+      env.error($sformatf("antenna %0d power %0d matches no window of %0d samples ending %0d to %0d samples before the read",
+                          a, power, window, -SLACK, window + SLACK));
+    else
+      $display("[comp] antenna %0d: power %0d (HI %h), the window that ends %0d samples before the read", a, power,
+               hi[15:0], found);
+    if (n_clipped > window / 8) n_full_power++;
+  endtask
+endclass
