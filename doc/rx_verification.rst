@@ -132,6 +132,14 @@ tdd_uppts_f4         four frames of TDD configuration 0 with two UpPTS symbols a
 prach23_both         four frames with format 2 in the even subframes of carrier 0 and
                      format 3 in subframes 0, 3 and 6 of carrier 1, whose occasion in
                      subframe 1 is skipped in every frame (release)
+comp_zero            zero on every ADC port: every compressed RB all zero, no status,
+                     no saturation count, meters at zero
+comp_tone,           one tone per stream in one RB, the rest empty, exponents 0 to 7
+comp_tone_s7         across the streams (FFT_SHIFT as drawn, and seven shifts)
+comp_ramp            two tones per stream stepping through ten levels from symbol to
+                     symbol: every exponent, the packer's saturation and -32,768
+comp_clip            one antenna clipped at the ADC for three symbols, the others at
+                     -30 dBFS: DDC and FFT saturation counts, saturated bits, meters
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
@@ -200,6 +208,65 @@ Run                     Format  Push (cycles)   Offer, port idle (cycles)
 ``pool_worst``          2       3,132 to 3,356  none idle
 ``prach_tail_before``   4       269             3 (2 jobs)
 ======================  ======  ==============  =========================
+
+Compression edge runs
+---------------------
+
+The ``comp_`` edge runs replace the uplink signal after the pre-run step has
+drawn the settings, and check each compressed RB against a plan made from the
+compression rule as well as against the model. The carriers sit near -30.7
+and +30.7 MHz, so that neither carrier's stream folds the other's tones into
+its band.
+
+- ``comp_zero`` drives zero on every port. Every rounding of the chain maps
+  zero to zero, so every RB must be e = 0 with zero mantissas (the accuracy
+  bound alone would accept mantissas of a few LSB). The DDC, FFT and packer
+  counters must stay at 0.
+- ``comp_tone`` and ``comp_tone_s7`` put one continuous tone on each stream,
+  on the first or last subcarrier, on bin 0 or -1, or inside the band. A tone
+  at (i - 6N + 1/2) x 15 kHz from the carrier's NCO lands on subcarrier i
+  alone in every window. Its level is 0.85 x 255 x 2^e at the best phase, so
+  the RB keeps exponent e at every phase of the bin. Every other RB must be
+  e = 0.
+- ``comp_ramp`` puts two tones on each stream. Their level and phase step in
+  the middle of the CP gap before each window, well clear of the DDC's
+  response, so that each window holds one level per tone with its main part
+  on +I, +Q, -I or -Q. Levels 0 to 7 hold exponents 0 to 7, level 8 is
+  32,736 (mantissa 255, saturated) and level 9 is -32,740 (m = -256, not
+  saturated). Each RB walks all ten levels in ten symbols. The packer
+  counter must lie between the RBs of the required symbols that the model
+  puts beyond 32,703.5 by more than B_k and those of all listed symbols
+  that it puts within B_k of that limit. The bin notes of the packer pulse
+  once per saturated RB, and the interface specification gives no rate.
+  The FFT counter must stay at 0, because every stage value stays below the
+  last stage's and the bins are at most 32,740 plus B_k.
+- ``comp_clip`` adds a tone of 1.5 times full scale to antenna 2 for three
+  symbols of carrier 0 and clips it at the ADC, so both parts reach -32,768
+  together. The DDC counter must lie between the stream samples whose I or Q
+  the model puts beyond the 16-bit range by more than the DDC's own bound
+  and those within it. The FFT counter must lie between one and 4,152 per
+  saturated job. The packer counter is not checked, because the bins of a
+  saturated job are not predicted. The testbench reads the meters at their
+  reset settings (CLIP_LEVEL 32,767, a window of 1,024): the power in the
+  middle of the clipped stretch, and peak, clip count and power before the
+  end, each against the driven samples.
+
+``comp_tone`` fails on carrier 0 (100 RBs, FFT_SHIFT 0x352) by up to 1.6
+times the bound, in empty RBs. A tone of a few LSB at the stream makes the
+stream and rotation roundings periodic, so their error gathers into spurs of
+5 to 8 LSB instead of spreading over the bins. Rounding the model's stream
+samples half up and the rotated samples half to even, with an exact FFT,
+gives the same excess (1.64, 1.17 and 1.66 on antennas 0, 2 and 3), so the
+bound of the accuracy notes, which takes the roundings to be independent of
+the signal, does not hold for such a tone. ``comp_tone_s7`` runs the same
+plan at seven shifts and passes.
+
+The model's self-tests (``test_rx_edges.py``) give a dump of the model's own
+bins to the checker and plant one fault at a time: a mantissa of 1 in a zero
+run, an exponent one up on a tone RB or on an empty RB, a saturated
+mantissa of 254, a mantissa of -255 near -32,768, a missing exponent, and
+each counter outside its range. The checker must pass the first and fail
+each of the others.
 
 Frame-periodic runs
 -------------------

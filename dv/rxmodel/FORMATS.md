@@ -360,3 +360,27 @@ band, and that the FFT counter lies between the number of planned jobs and
 4,152 cycles for each (a cycle after a job's first read to a cycle after
 its last write).
 
+
+## Compression edge runs
+
+Test names starting with `comp_zero`, `comp_tone`, `comp_ramp` and
+`comp_clip` keep the drawn settings and replace the ADC samples
+(`rx_edges.py`). Both carriers must be enabled and compressed for
+`comp_tone` and `comp_ramp`. `comp_zero` drives zeros. `comp_tone` puts one
+tone per stream on the subcarrier of its plan, `comp_ramp` two tones per
+stream whose level and phase step in the CP gap before each window through
+ten levels, and `comp_clip` adds to the drawn signal a tone of `hot_over`
+(default 1.5) times full scale on antenna `hot_ant` (2), on bin 3 of
+carrier 0, for `hot_count` (3) symbols from symbol `hot_first` (2) of
+carrier 0, clipped at the ADC.
+
+The generator refuses a case whose model misses the plan: a planned RB
+without its exponent, an empty RB above e = 0, a stage of the FFT near its
+range (`comp_tone`, `comp_ramp`), or a job whose FFT saturation is not the
+planned one or lies in the band without prediction (`comp_clip`).
+
+case.json then holds `edges`: `kind`, and for `comp_clip` the `hot_` keys,
+`hot_lines` (first and last adc.hex line of the tone), `hot_jobs` (job keys
+as in `sat`) and `ddc_saturations`, the fewest and most stream samples of
+all eight streams whose I or Q saturates. The checker takes the counters
+that these runs decide from there, not from `expect_counters`.
