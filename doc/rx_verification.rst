@@ -140,6 +140,8 @@ comp_ramp            two tones per stream stepping through ten levels from symbo
                      symbol: every exponent, the packer's saturation and -32,768
 comp_clip            one antenna clipped at the ADC for three symbols, the others at
                      -30 dBFS: DDC and FFT saturation counts, saturated bits, meters
+comp_clip_adc        the same clipping outside both carriers: the meters see it, and
+                     no counter or saturated bit after the ADC
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
@@ -250,6 +252,17 @@ its band.
   reset settings (CLIP_LEVEL 32,767, a window of 1,024): the power in the
   middle of the clipped stretch, and peak, clip count and power before the
   end, each against the driven samples.
+- ``comp_clip_adc`` puts the same clipped tone 0.7 MHz from the centre of
+  the ADC band, about 30 MHz from each carrier. The DDC rejects it and its
+  harmonics, so the DDC, FFT and packer counters must stay at 0 and every
+  saturated bit clear, while the meters show the clipping.
+
+A DDC saturation that leaves the FFT in range cannot be set up: a stream
+sample beyond 16 bits puts the FFT's input beyond its range in magnitude.
+The rule that a DDC saturation alone leaves the saturated bit clear is
+therefore not checked. We planted a clip level of 32,768 and a power window
+of 512 in a copy of the testbench's expectation, and ``comp_clip`` failed on
+the clip count (26,304 against 13,617) and on the power of every antenna.
 
 ``comp_tone`` fails on carrier 0 (100 RBs, FFT_SHIFT 0x352) by up to 1.6
 times the bound, in empty RBs. A tone of a few LSB at the stream makes the

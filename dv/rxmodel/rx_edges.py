@@ -6,7 +6,8 @@ import rx_budget as rb
 import rx_model as rm
 
 KINDS = ("comp_zero", "comp_tone", "comp_ramp", "comp_clip")
-KEYS = {"hot_ant": int, "hot_first": int, "hot_count": int, "hot_over": float}
+KEYS = {"hot_ant": int, "hot_first": int, "hot_count": int, "hot_over": float,
+        "hot_mhz": float}
 
 # Meter clear and read, case cycles: the clear this long after S0, the read
 # this long before the run end (the testbench uses the same figures)
@@ -46,6 +47,7 @@ HOT_FIRST = 2
 HOT_COUNT = 3
 HOT_OVER = 1.5  # ADC tone amplitude over full scale: both parts clip near 45 degrees
 HOT_BIN = 3  # of carrier 0
+ADC_RATE = 122.88e6
 
 
 def kind_of(test):
@@ -167,7 +169,7 @@ def shape(case, iq, keys):
     case.data["edges"] = {"kind": kind}
     if kind == "comp_clip":
         defaults = {"hot_ant": HOT_ANT, "hot_first": HOT_FIRST, "hot_count": HOT_COUNT,
-                    "hot_over": HOT_OVER}
+                    "hot_over": HOT_OVER, "hot_mhz": None}
         case.data["edges"].update({key: keys.get(key, value) for key, value in defaults.items()})
     origin = case.lock_line(0)
     n = np.arange(iq.shape[0], dtype=np.int64) - origin
@@ -235,7 +237,10 @@ def add_ramp(case, car, symbols, n, total):
 def add_hot_tone(case, iq, n):
     """A tone of HOT_OVER times full scale on one antenna in the gaps around
     a few symbols of carrier 0, added to the other signal and clipped at
-    the ADC. The DDC of carrier 0 saturates, and so does the FFT."""
+    the ADC. On bin HOT_BIN of carrier 0 the DDC saturates, and so does the
+    FFT. At hot_mhz from the ADC band's centre, outside both carriers, the
+    DDC takes out the tone and its harmonics, and nothing saturates after
+    the ADC."""
     edges = case.data["edges"]
     ant, first, count = edges["hot_ant"], edges["hot_first"], edges["hot_count"]
     symbols = carrier_symbols(case, 0)
@@ -243,12 +248,18 @@ def add_hot_tone(case, iq, n):
         raise rm.RxError("the hot symbols need a symbol of carrier 0 either side")
     segment = segment_of(n, symbols)
     hot = (segment >= first) & (segment < first + count)
-    wave = tone(case, 0, n[hot], HOT_BIN, edges["hot_over"] * 32768.0, 0.0)
+    amplitude = edges["hot_over"] * 32768.0
+    if edges["hot_mhz"] is None:
+        wave = tone(case, 0, n[hot], HOT_BIN, amplitude, 0.0)
+    else:
+        wave = amplitude * np.exp(2j * np.pi * edges["hot_mhz"] * 1e6 / ADC_RATE * n[hot])
     iq[hot, ant, 0] = np.clip(np.round(iq[hot, ant, 0] + wave.real), -32768, 32767)
     iq[hot, ant, 1] = np.clip(np.round(iq[hot, ant, 1] + wave.imag), -32768, 32767)
     lines = np.nonzero(hot)[0]
     edges["hot_lines"] = [int(lines[0]), int(lines[-1])]
-    edges["hot_jobs"] = [fr.job_key(s, ant) for s in symbols[first:first + count]]
+    edges["hot_jobs"] = []
+    if edges["hot_mhz"] is None:
+        edges["hot_jobs"] = [fr.job_key(s, ant) for s in symbols[first:first + count]]
     clear_at = case.locks[0]["s0"] + METER_CLEAR_AFTER_S0
     read_at = case.run_cycles - METER_READ_BEFORE_END
     first_cycle = case.adc_first_cycle + rm.CYC_PER_ADC * int(lines[0])
@@ -329,8 +340,11 @@ def verify_clip(case, model):
                 raise rm.RxError("comp_clip: FFT saturation of %s is %s, planned %s"
                                  % (fr.job_key(symbol, ant), state, not state))
     certain, possible = ddc_saturations(model)
-    if certain == 0:
+    if hot and certain == 0:
         raise rm.RxError("comp_clip: no stream sample saturates in the DDC")
+    if not hot and possible:
+        raise rm.RxError("comp_clip: a stream sample comes near saturation with the tone"
+                         " outside the carriers")
     edges["ddc_saturations"] = [certain, possible]
     print("DDC saturation in %d to %d stream samples, FFT saturation in %d jobs"
           % (certain, possible, len(hot)))
@@ -470,3 +484,6 @@ def check_clip(checker, edges):
     for slot, symbol, ant, status, block in published_blocks(checker):
         if fr.job_key(symbol, ant) in hot and not status & 0x2:
             checker.fail("line %d ant %d: saturated bit clear on a hot job" % (slot.line, ant))
+    if not hot:
+        low, high = packer_range(checker)
+        in_range(checker, "sat_pack", low, high, "one per saturated RB")

@@ -309,3 +309,30 @@ def test_clip_fails_the_fft_counter_and_a_clear_hot_job(clip, capsys):
     assert code == 1 and "counter sat_fft" in out
     code, out = run(path, base.dump_lines(stim), capsys, sat_ddc=low, sat_fft=300)
     assert code == 1 and "saturated bit clear on a hot job" in out
+
+
+@pytest.fixture(scope="module")
+def clip_adc(tmp_path_factory):
+    path = tmp_path_factory.mktemp("comp_clip_adc")
+    stim = base.make(path, "comp_clip_adc", seed=86, hot_mhz=0.7, **CLIP_KEYS)
+    return path, stim, base.dump_lines(stim)
+
+
+def test_clip_adc_plans_no_saturation_after_the_adc(clip_adc):
+    _, stim, _ = clip_adc
+    edges = stim.case.data["edges"]
+    assert edges["hot_jobs"] == [] and edges["ddc_saturations"] == [0, 0]
+    assert (np.abs(stim.iq[:, edges["hot_ant"]]) >= 32767).any()
+
+
+def test_clip_adc_passes_and_fails_a_count_or_a_status(clip_adc, capsys):
+    path, stim, lines = clip_adc
+    code, out = run(path, lines, capsys)
+    assert code == 0, out
+    for name in ("sat_ddc", "sat_fft", "sat_pack"):
+        code, out = run(path, lines, capsys, **{name: 1})
+        assert code == 1 and "counter %s: 1" % name in out, out
+    planted = list(lines)
+    planted[2] = set_status(planted[2], stim.case.data["edges"]["hot_ant"], 2)
+    code, out = run(path, planted, capsys)
+    assert code == 1 and "saturated bit set" in out, out

@@ -21,7 +21,7 @@ class tba_rx_comp_tests;
   // Called by the dispatch after its own settings, before the start
   static task hook(tba_rx_env env, string name, longint s0);
     tba_rx_comp_tests t;
-    if (!(name inside {"comp_zero", "comp_clip"})) return;
+    if (!(name inside {"comp_zero", "comp_clip", "comp_clip_adc"})) return;
     t = new(env, name, s0);
     fork
       t.meters();
@@ -83,7 +83,7 @@ class tba_rx_comp_tests;
       middle[a] = clipped_middle(a);
       if (middle[a] >= 0) hot = a;
     end
-    if (name == "comp_clip" && hot < 0) env.error("no antenna reaches the clip level, so the run shows nothing");
+    if (name != "comp_zero" && hot < 0) env.error("no antenna reaches the clip level, so the run shows nothing");
     if (name == "comp_zero" && hot >= 0) env.error("an antenna reaches the clip level in the zero run");
 
     env.wait_case(s0 + CLEAR_AFTER_S0);
@@ -111,7 +111,7 @@ class tba_rx_comp_tests;
       check_peak_clip(a, cleared[a], peak_at, peak, clip_at, clip);
       check_power(a);
     end
-    if (name == "comp_clip" && n_full_power == 0)
+    if (name != "comp_zero" && n_full_power == 0)
       env.error("no power window read was full of clipped samples, so the 48-bit power is untested near its top");
   endtask
 
@@ -145,7 +145,7 @@ class tba_rx_comp_tests;
     if (clip < clip_lo || clip > clip_hi)
       env.error($sformatf("antenna %0d clip count %0d, the samples since the clear give %0d to %0d", a, clip, clip_lo,
                           clip_hi));
-    if (name == "comp_clip" && clip_lo > 0 && peak_lo != PEAK_MOST)
+    if (name != "comp_zero" && clip_lo > 0 && peak_lo != PEAK_MOST)
       env.error($sformatf("antenna %0d clips but no sample reaches I = Q = -32768, so the peak's top is untested", a));
     $display("[comp] antenna %0d: peak %0d (%0d to %0d), clip count %0d (%0d to %0d)", a, peak, peak_lo, peak_hi,
              clip, clip_lo, clip_hi);

@@ -372,7 +372,9 @@ stream whose level and phase step in the CP gap before each window through
 ten levels, and `comp_clip` adds to the drawn signal a tone of `hot_over`
 (default 1.5) times full scale on antenna `hot_ant` (2), on bin 3 of
 carrier 0, for `hot_count` (3) symbols from symbol `hot_first` (2) of
-carrier 0, clipped at the ADC.
+carrier 0, clipped at the ADC. With `hot_mhz` the tone sits that far from
+the centre of the ADC band instead, and the case must then show no
+saturation after the ADC.
 
 The generator refuses a case whose model misses the plan: a planned RB
 without its exponent, an empty RB above e = 0, a stage of the FFT near its
