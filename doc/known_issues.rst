@@ -108,6 +108,21 @@ reason.
        from ``i_free_valid`` to ``o_win_ret_ready``, and ``tba_rx_regs``,
        ``tba_rxwin`` and ``tba_prach_occ`` from ``i_rst_n``), each with at
        least 572 ps to spare in its own unit.
+   * - Per-bin accuracy bound broken by a low-level tone
+     - ``tb_rx_top:comp_tone`` fails in both simulators and stays in the
+       landing list as a known failure. With one tone of a few LSB per
+       stream on a 100 RB carrier, empty RBs carry spurs of 5 to 8 LSB, up
+       to 1.61 times the per-bin bound of the accuracy notes. The stream and
+       rotation roundings become periodic with such a tone, so their error
+       gathers into a few bins. The model with only those two roundings and
+       an exact FFT shows the same excess (1.64, 1.17 and 1.66 times on
+       antennas 0, 2 and 3), so the bound, which takes the rounding errors to
+       be independent of the signal, is what fails, not the rounding rule.
+       The bound is not widened. ``comp_tone_s7`` (seven FFT shifts) passes.
+   * - DDC saturation alone not checked
+     - The specification says a DDC saturation leaves a slot's saturated
+       bit clear. No run can show this, since a stream sample beyond 16 bits
+       also takes the FFT's input out of range, so the rule is unchecked.
    * - Receive accuracy margin of PRACH
      - The PRACH bins reach 62.9 to 69.6 dB against the 60 dB target over
        the CI runs. Nothing in the PRACH path adds gain, so the 16-bit
