@@ -258,6 +258,7 @@ module tb_rxwin;
   int offsets[N_STREAM];  // cycle of each stream's beat in its 16-cycle period
   int stream_at[PERIOD];
   bit prach_gate;  // first PRACH job of a capture pair waits for a symbol push
+  bit tail_probe;  // a capture pushes its job in the tails of symbols 5 and 11
   bit flush_q;
   int open_at_flush;
   int spares_at_flush;
@@ -291,6 +292,9 @@ module tb_rxwin;
   bit     tail_prev;
   int     tail_starts;  // PRACH jobs started in a window's tail
   int     tail_clear_starts;  // PRACH jobs started outside every tail
+  int     tail_ready;  // PRACH jobs pushed in a tail with no job ahead and the FFT idle
+  bit     probe_hold;  // no random capture starts until the tail probe's
+  bit     probe_ask;  // the next capture is a tail probe
   int      finish_order[$];
   window_t expect_sym[int];
   int      capture_of[int];
@@ -502,6 +506,14 @@ module tb_rxwin;
     if (prach_gate && phase == 0 && open_win[0].size() != 0 && open_win[0][0].start + NFFT - 1 == n + 700
         && open_win[0][0].rec.symbol % 2 == 0)
       cap_pair = 2;
+    // Tail probe: random captures stop 600 samples before the end of stream
+    // 0's window, and a capture asked for 280 samples before it pushes its
+    // job about 150 samples into the tail. The FFT has been idle for some
+    // time by then, so only the tail rule holds the job.
+    if (tail_probe && phase == 0 && open_win[0].size() != 0 && open_win[0][0].rec.symbol % 6 == 5) begin
+      if (open_win[0][0].start + NFFT - 1 == n + 600) probe_hold = 1'b1;
+      if (open_win[0][0].start + NFFT - 1 == n + 280) probe_ask = 1'b1;
+    end
     // The gate needs a PRACH job to start at a window's end, which the tail
     // hold forbids, so it is lifted in even symbols only
     if (prach_gate && open_win[0].size() != 0) tail_off = (open_win[0][0].rec.symbol % 2 == 0);
@@ -815,6 +827,10 @@ module tb_rxwin;
         if (rd_job.samples == 0) wr_queue.push_back(rd_job);
         else fft_active = 1'b1;
       end
+      // PRACH jobs held by the tail rule alone
+      if (prach_job_valid && tail_now && sym_waiting.size() == 0 && prach_waiting == 0 && !fft_job_valid
+          && !fft_active && !gate_pending && !flush_recent)
+        tail_ready++;
       // With the PRACH gate the FFT takes no PRACH job from the push of the
       // first job of a capture pair until a symbol push, so the port frees
       // just as a symbol job enters an empty queue while the second PRACH
@@ -987,6 +1003,7 @@ module tb_rxwin;
   int                                    cap_gap_max;
   int                                    cap_pair;  // captures asked for just before a window end
   bit                                    cap_first;  // first capture of a pair
+  bit                                    cap_probe;  // a tail probe, whose job is always pushed
   int                                    ret_meets;  // PRACH returns offered with a window return
 
   assign prach_take      = cap_want && page_ready && !win_take;
@@ -1026,7 +1043,7 @@ module tb_rxwin;
         cap_k <= cap_k + 1;
         if (cap_k == PRACH_SAMPLES - 1) begin
           cap_writing <= 1'b0;
-          if ((cap_id % 4 == 3 && cap_pair == 0 && !cap_first) || cap_ret_sync) begin
+          if ((cap_id % 4 == 3 && cap_pair == 0 && !cap_first && !cap_probe) || cap_ret_sync) begin
             cap_ret_wait <= 1'b1;
             cap_ret_since = cycle;
             cap_ret <= 0;
@@ -1059,9 +1076,14 @@ module tb_rxwin;
         if (cap_ret == PRACH_PAGES - 1) cap_returning <= 1'b0;
       end
       if (prach_on && !flush && !cap_want && !cap_writing && !cap_returning && !cap_ret_wait
-          && (cycle >= cap_next || cap_pair > 0)) begin
+          && ((cycle >= cap_next && !probe_hold) || cap_pair > 0 || probe_ask)) begin
         cap_first = (cap_pair == 2);
+        cap_probe = (cap_pair == 0) && probe_ask;
         if (cap_pair > 0) cap_pair--;
+        if (cap_probe) begin
+          probe_ask  = 1'b0;
+          probe_hold = 1'b0;
+        end
         cap_id++;
         cap_stream = cap_id % N_STREAM;
         cap_taken = 0;
@@ -1118,6 +1140,7 @@ module tb_rxwin;
     read_gap = 0;
     prach_on = 1'b0;
     prach_gate = 1'b0;
+    tail_probe = 1'b0;
     cap_ret_sync = 1'b0;
     cap_gap_min = 4000;
     cap_gap_max = 30000;
@@ -1169,6 +1192,7 @@ module tb_rxwin;
       "prach": begin
         prach_on = 1'b1;
         prach_gate = 1'b1;
+        tail_probe = 1'b1;
         adv[0] = '{30, 30};
         adv[1] = '{90, 90};
         stall_pct = 10;
@@ -1448,6 +1472,9 @@ module tb_rxwin;
     tail_holds = 0;
     tail_starts = 0;
     tail_clear_starts = 0;
+    tail_ready = 0;
+    probe_hold = 1'b0;
+    probe_ask = 1'b0;
     tail_prev = 1'b0;
     flush_recent = 1'b0;
     foreach (tail_open[s]) tail_open[s] = 1'b0;
@@ -1507,6 +1534,11 @@ module tb_rxwin;
       if (tail_holds == 0) fail("no PRACH job was held in a window's tail");
       $display("%0s: %0d PRACH jobs started outside a window's tail, %0d inside", test_name, tail_clear_starts,
                tail_starts);
+    end
+    if (tail_probe) begin
+      $display("%0s: %0d PRACH jobs pushed in a window's tail with no job ahead and the FFT idle", test_name,
+               tail_ready);
+      if (tail_ready == 0) fail("no PRACH job was pushed in a window's tail with the FFT idle");
     end
     if (prach_gate) begin
       $display("%0s: %0d PRACH jobs taken just after a symbol push with another PRACH job waiting", test_name,
