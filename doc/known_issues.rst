@@ -166,17 +166,11 @@ reason.
        (``tba_rxwin``) is ruled out by the specification's 17-sample rule
        and flagged by an assertion. They stay uncovered, without exclusions.
    * - Checks that a planted fault showed to be weak
-     - With the team's simulator, ``tb_rxwin:prach_path`` passes without
-       the tail check on the PRACH load and without the two tail assertions,
-       because its PRACH jobs are held for other reasons whenever a tail is
-       open. The testbench's own tail check catches the change in
-       ``tb_rxwin:prach_tail`` in both simulators and in ``prach_path`` with
-       Verilator. Holds of 260 to 263 samples pass every top-level tail run
-       but ``prach_tail_edge``, whose first format 4 job becomes ready in
-       sample 0 of the tail, so that run alone tells them from the specified
-       264. The frame-periodic release runs send the same samples in every
-       frame, so
-       a fault that only shows when the data or the NCO phase at a frame
+     - Holds of 260 to 263 samples pass every top-level tail run but
+       ``prach_tail_edge``, whose first format 4 job becomes ready in sample
+       0 of the tail, so that run alone tells them from the specified 264.
+       The frame-periodic release runs send the same samples in every frame,
+       so a fault that only shows when the data or the NCO phase at a frame
        start change would pass them (the other runs draw both).
    * - Receive behaviour the specification leaves open
      - The specification gives no bound on how soon a stopping ring reads

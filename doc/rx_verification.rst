@@ -969,6 +969,10 @@ above were not run again.
      - ``tb_rx_top:prach0``
      - ``a_prach_not_in_tail`` of the RTL and ``a_prach_tail`` of the
        checker, in one cycle
+   * - the same change
+     - ``tb_rxwin:prach_path``
+     - ``a_prach_not_in_tail`` of the RTL and ``a_prach_tail`` of the
+       checker, in one cycle, in both simulators
    * - window unit admits a record with three free entries beside its
        promises
      - ``tb_rxwin:stall``
@@ -986,9 +990,9 @@ above were not run again.
        Verilator, 139,574 with the team's simulator)
    * - the same change
      - ``tb_rxwin:prach_path``
-     - the testbench's tail check at cycle 139,227 with Verilator. With the
-       team's simulator the run passes, because its PRACH jobs are held by
-       the symbol queue or the gate whenever a tail is open.
+     - the testbench's tail check, in both simulators (cycle 139,227 with
+       Verilator, 210,974 with the team's simulator, the first capture that
+       the run asks for in a tail)
 
 Mutants
 -------

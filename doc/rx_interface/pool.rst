@@ -509,7 +509,12 @@ window unit's tail flag reaches the scheduler, except that ``prach_path``
 lifts it in even symbols, where the testbench starts a PRACH capture pair
 700 samples before a window's end to make a PRACH job meet a symbol push.
 That test counts the cycles in which a PRACH job is held in a tail and fails
-if there are none. Every run fails if a PRACH job is loaded while a window
+if there are none. In symbols 5 and 11 it also starts no random capture in
+the last 600 samples of stream 0's window and asks for a capture 280 samples
+before its end. That capture's job reaches the scheduler about 150 samples
+into the tail, with no job ahead of it and the FFT idle, so the tail rule
+alone holds it. The test fails if no PRACH job is pushed in a tail in that
+state. Every run fails if a PRACH job is loaded while a window
 is in its tail, taken from the testbench's own window timing from the third
 cycle after the tail's first beat to the window's last beat. Flushes and
 tails in which ``prach_path`` lifts the flag are left out. ``prach_tail``
@@ -550,7 +555,8 @@ extended_cp      extended CP, FFT_ADV 64 and 5, records a symbol ahead          
 two_carriers     CP types differ per carrier and subframe, FFT_ADV 0 and 127    64 to 65
 adv_change       FFT_ADV rising and falling by 127 at frame starts              65
 prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  76 to 77
-                 symbol pushes in the cycle the FFT port frees
+                 symbol pushes in the cycle the FFT port frees, PRACH jobs
+                 held by the tail rule alone
 prach_tail       a PRACH capture every 2,500 to 3,500 cycles, PRACH jobs       77 to 78
                  waiting in every window's tail
 exhaust          frees held for four symbols: lost jobs with no pages, one      113
