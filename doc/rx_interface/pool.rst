@@ -557,7 +557,7 @@ adv_change       FFT_ADV rising and falling by 127 at frame starts              
 prach_path       PRACH jobs and returns beside the windows, PRACH jobs meeting  76 to 77
                  symbol pushes in the cycle the FFT port frees, PRACH jobs
                  held by the tail rule alone
-prach_tail       a PRACH capture every 2,500 to 3,500 cycles, PRACH jobs       77 to 78
+prach_tail       a PRACH capture every 2,500 to 3,500 cycles, PRACH jobs        77 to 78
                  waiting in every window's tail
 exhaust          frees held for four symbols: lost jobs with no pages, one      113
                  overrun per lost job, PRACH returns, none lost in the last
