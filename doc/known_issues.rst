@@ -131,10 +131,11 @@ reason.
        ends within 237 cycles that were not held off, and a return held
        more than three cycles in a row is seen in ``tb_rxwin:flush``. A
        fault that ties the drain's return ready low would therefore not be
-       caught. A drain that ends with jobs still queued cannot be seen at
-       all while the flush is held until the scheduler is idle, and the
-       proof passes with it. The two proofs take about 3 and 1.5 minutes
-       of CPU in CI.
+       caught by the proof. Of the unit runs, ``tb_rxwin:flush`` catches it
+       in both simulators. A drain that ends with jobs still queued cannot
+       be seen at all while the flush is held until the scheduler is idle,
+       and the proof passes with it. The two proofs take about 3 and 1.5
+       minutes of CPU in CI.
    * - Write master held busy by a one-cycle flush
      - A flush of one cycle, in the cycle after a slot's first block is
        taken, leaves the write master's ``o_busy`` high with nothing in

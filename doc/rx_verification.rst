@@ -983,6 +983,14 @@ above were not run again.
      - ``a_drain_progress`` in drain cycle 46, in both simulators. The
        team's simulator goes on after an error and also reports
        ``a_drain_end`` in drain cycle 273 (237 cycles not held off).
+   * - drain's return ready tied low
+     - ``tb_rxwin:flush``
+     - ``a_no_bad_free``, in both simulators, because the allocator takes
+       the drain's first page again in every cycle
+   * - drain's return ready tied low and its page kept from the allocator
+     - ``tb_rxwin:flush``
+     - none. The drain assertions count every cycle as held off. The
+       testbench fails the flush after 100,000 cycles in both simulators.
    * - PRACH job loaded in a window's tail, with ``a_prach_not_in_tail`` of
        the RTL and ``a_prach_tail`` of the checker removed
      - ``tb_rxwin:prach_tail``
