@@ -146,10 +146,11 @@ reason.
        ends within 237 cycles that were not held off, and a return held
        more than three cycles in a row is seen in ``tb_rxwin:flush``. A
        fault that ties the drain's return ready low would therefore not be
-       caught. A drain that ends with jobs still queued cannot be seen at
-       all while the flush is held until the scheduler is idle, and the
-       proof passes with it. The two proofs take about 3 and 1.5 minutes
-       of CPU in CI.
+       caught by the proof. Of the unit runs, ``tb_rxwin:flush`` catches it
+       in both simulators. A drain that ends with jobs still queued cannot
+       be seen at all while the flush is held until the scheduler is idle,
+       and the proof passes with it. The two proofs take about 3 and 1.5
+       minutes of CPU in CI.
    * - Write master held busy by a one-cycle flush
      - A flush of one cycle, in the cycle after a slot's first block is
        taken, leaves the write master's ``o_busy`` high with nothing in
@@ -181,17 +182,11 @@ reason.
        (``tba_rxwin``) is ruled out by the specification's 17-sample rule
        and flagged by an assertion. They stay uncovered, without exclusions.
    * - Checks that a planted fault showed to be weak
-     - With the team's simulator, ``tb_rxwin:prach_path`` passes without
-       the tail check on the PRACH load and without the two tail assertions,
-       because its PRACH jobs are held for other reasons whenever a tail is
-       open. The testbench's own tail check catches the change in
-       ``tb_rxwin:prach_tail`` in both simulators and in ``prach_path`` with
-       Verilator. Holds of 260 to 263 samples pass every top-level tail run
-       but ``prach_tail_edge``, whose first format 4 job becomes ready in
-       sample 0 of the tail, so that run alone tells them from the specified
-       264. The frame-periodic release runs send the same samples in every
-       frame, so
-       a fault that only shows when the data or the NCO phase at a frame
+     - Holds of 260 to 263 samples pass every top-level tail run but
+       ``prach_tail_edge``, whose first format 4 job becomes ready in sample
+       0 of the tail, so that run alone tells them from the specified 264.
+       The frame-periodic release runs send the same samples in every frame,
+       so a fault that only shows when the data or the NCO phase at a frame
        start change would pass them (the other runs draw both).
    * - Receive behaviour the specification leaves open
      - The specification gives no bound on how soon a stopping ring reads

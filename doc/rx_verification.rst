@@ -1052,6 +1052,10 @@ above were not run again.
      - ``tb_rx_top:prach0``
      - ``a_prach_not_in_tail`` of the RTL and ``a_prach_tail`` of the
        checker, in one cycle
+   * - the same change
+     - ``tb_rxwin:prach_path``
+     - ``a_prach_not_in_tail`` of the RTL and ``a_prach_tail`` of the
+       checker, in one cycle, in both simulators
    * - window unit admits a record with three free entries beside its
        promises
      - ``tb_rxwin:stall``
@@ -1062,6 +1066,14 @@ above were not run again.
      - ``a_drain_progress`` in drain cycle 46, in both simulators. The
        team's simulator goes on after an error and also reports
        ``a_drain_end`` in drain cycle 273 (237 cycles not held off).
+   * - drain's return ready tied low
+     - ``tb_rxwin:flush``
+     - ``a_no_bad_free``, in both simulators, because the allocator takes
+       the drain's first page again in every cycle
+   * - drain's return ready tied low and its page kept from the allocator
+     - ``tb_rxwin:flush``
+     - none. The drain assertions count every cycle as held off. The
+       testbench fails the flush after 100,000 cycles in both simulators.
    * - PRACH job loaded in a window's tail, with ``a_prach_not_in_tail`` of
        the RTL and ``a_prach_tail`` of the checker removed
      - ``tb_rxwin:prach_tail``
@@ -1069,9 +1081,9 @@ above were not run again.
        Verilator, 139,574 with the team's simulator)
    * - the same change
      - ``tb_rxwin:prach_path``
-     - the testbench's tail check at cycle 139,227 with Verilator. With the
-       team's simulator the run passes, because its PRACH jobs are held by
-       the symbol queue or the gate whenever a tail is open.
+     - the testbench's tail check, in both simulators (cycle 139,227 with
+       Verilator, 210,974 with the team's simulator, the first capture that
+       the run asks for in a tail)
 
 Mutants
 -------
