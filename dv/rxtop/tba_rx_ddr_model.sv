@@ -140,9 +140,11 @@ class tba_rx_ddr_model;
     prod_val[r].push_back(v);
   endfunction
 
+  // CONS at or above SLOTS gives software no slot, and the ring may overwrite any
   function bit owned_by_software(int r, int s);
     int n = (prod[r] - cons[r] + slots[r]) % slots[r];
     int k = (s - cons[r] + slots[r]) % slots[r];
+    if (cons[r] >= slots[r]) return 0;
     return k < n;
   endfunction
 

@@ -306,7 +306,7 @@ class tba_rx_bus_tests;
   // Ring 0 is stopped before the lock and placed again with bits below 64
   // bytes and above the fields set, a base 1 MiB on, a slot stride 64 bytes
   // longer and SLOTS written as 1, which is stored as 2. Its consumer stays
-  // away for five symbols, so the two-slot ring fills, then reads as usual.
+  // away for four symbols, so the two-slot ring fills, then reads as usual.
   task ring_place();
     bit [31:0] lo;
     bit [31:0] hi;
@@ -344,7 +344,7 @@ class tba_rx_bus_tests;
     expect_ring(0, "RING_STATUS after the start", tba_rx_pkg::RXR_STATUS, tba_rx_pkg::RXR_RUNNING);
     $display("[bus] cycle %0d: ring 0 placed at %h, slot stride %0d, block stride %0d, 2 slots", env.now(),
              {hi[7:0], lo}, ss, bs);
-    env.wait_case(s0 + 5 * SYMBOL_CYCLES);
+    env.wait_case(s0 + 4 * SYMBOL_CYCLES);
     env.sw.hold[0] = 0;
     env.wait_case(env.tcase.run_cycles - 1000);
     begin
