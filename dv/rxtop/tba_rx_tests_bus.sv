@@ -3,6 +3,7 @@ class tba_rx_bus_err;
   int           ring;
   bit           header;
   int           skip;       // bursts of that kind and ring to let pass first
+  int           symbol;     // header of this symbol (PRACH: repetition) only, -1 for any
   bit [1:0]     resp;
   tba_rx_wburst hit;
 endclass
@@ -19,6 +20,7 @@ class tba_rx_bus_tests;
   localparam longint ERROR_SPAN = 3 * SYMBOL_CYCLES / 2;  // ring left in ERROR this long
   localparam longint BASE_MOVE = 64'h10_0000;
   localparam int CONS_READ_CYCLES = 1000;
+  localparam int LAST_NORMAL_SYMBOL = 13;
 
   tba_rx_env env;
   string     name;
@@ -44,7 +46,7 @@ class tba_rx_bus_tests;
   // Called by the dispatch after its own settings, before the start
   static task hook(tba_rx_env env, string name, longint s0);
     tba_rx_bus_tests t;
-    if (!(name inside {"bus_err_sym", "bus_err_prach", "ring_place", "ring_cons"})) return;
+    if (!(name inside {"bus_err_sym", "bus_err_prach", "bus_err_irq", "ring_place", "ring_cons"})) return;
     t = new(env, name, s0);
     // ERROR is left to the test, which restarts the ring itself
     env.sw.auto_restart = 0;
@@ -56,6 +58,7 @@ class tba_rx_bus_tests;
       case (name)
         "bus_err_sym": t.bus_err_sym();
         "bus_err_prach": t.bus_err_prach();
+        "bus_err_irq": t.bus_err_irq();
         "ring_place": t.ring_place();
         "ring_cons": t.ring_cons();
         default: ;
@@ -79,14 +82,15 @@ class tba_rx_bus_tests;
 
   // ERROR INJECTION
   // The response of a burst is chosen in the first falling edge after its
-  // address is accepted. The DDR model gives no response earlier than four
-  // cycles after the last beat, so the choice always comes first.
-  function tba_rx_bus_err add_error(int r, bit header, int skip, bit [1:0] resp);
+  // last beat. The DDR model answers no earlier than four cycles after that,
+  // so the choice always comes first, and a header is chosen by its content.
+  function tba_rx_bus_err add_error(int r, bit header, int skip, bit [1:0] resp, int symbol = -1);
     tba_rx_bus_err e = new();
     e.ring = r;
     e.header = header;
     e.skip = skip;
     e.resp = resp;
+    e.symbol = symbol;
     plan.push_back(e);
     used.push_back(e);
     return e;
@@ -94,27 +98,36 @@ class tba_rx_bus_tests;
 
   task inject();
     int next = 0;
+    tba_rx_wburst waiting[$];
     forever begin
       @(negedge env.ctl.clk);
       while (next < env.ddr.all_bursts.size()) begin
         tba_rx_wburst w = env.ddr.all_bursts[next++];
-        if (w.ring < 0) continue;
-        foreach (plan[i])
-          if (plan[i].ring == w.ring && plan[i].header == w.header) begin
-            if (plan[i].skip > 0) plan[i].skip--;
-            else begin
-              w.resp = plan[i].resp;
-              plan[i].hit = w;
-              $display("[bus] cycle %0d: ring %0d slot %0d %s burst %h answered %s", env.now(), w.ring, w.slot,
-                       w.header ? "header" : $sformatf("antenna %0d data", w.ant), w.addr,
-                       w.resp == DECERR ? "DECERR" : "SLVERR");
-              plan.delete(i);
-              break;
-            end
-          end
+        if (w.ring >= 0) waiting.push_back(w);
       end
+      // bursts complete in the order of their addresses
+      while (waiting.size() > 0 && waiting[0].w_at > 0) choose(waiting.pop_front());
     end
   endtask
+
+  function void choose(tba_rx_wburst w);
+    longint key = longint'(w.ring) * 4096 + w.slot;
+    bit [31:0] word0 = env.ddr.open.exists(key) ? env.ddr.open[key].hdr[0] : '1;
+    foreach (plan[i])
+      if (plan[i].ring == w.ring && plan[i].header == w.header &&
+          (plan[i].symbol < 0 || (w.header && int'(word0[17:14]) == plan[i].symbol))) begin
+        if (plan[i].skip > 0) plan[i].skip--;
+        else begin
+          w.resp = plan[i].resp;
+          plan[i].hit = w;
+          $display("[bus] cycle %0d: ring %0d slot %0d %s burst %h answered %s", env.now(), w.ring, w.slot,
+                   w.header ? $sformatf("header (word 0 %h)", word0) : $sformatf("antenna %0d data", w.ant), w.addr,
+                   w.resp == DECERR ? "DECERR" : "SLVERR");
+          plan.delete(i);
+        end
+        return;
+      end
+  endfunction
 
   task wait_response(tba_rx_bus_err e, longint limit);
     while ((e.hit == null || e.hit.b_at < 0) && env.now() < limit) @(negedge env.ctl.clk);
@@ -137,7 +150,7 @@ class tba_rx_bus_tests;
   // error interrupt, and no write of the ring until software starts it
   // again. While in ERROR the ring takes a new base, and with clear set its
   // indices are cleared. The next slot is checked at the end of the run.
-  task error_state(tba_rx_bus_err e, bit clear, bit move, longint restart_after = 0);
+  task error_state(tba_rx_bus_err e, bit clear, bit move, longint restart_after = 0, bit next_slot = 1);
     int        r = e.ring;
     int        slot;
     int        seq;
@@ -207,12 +220,16 @@ class tba_rx_bus_tests;
     env.sw.hold[r] = 0;
     expect_ring(r, "RING_STATUS after the restart", tba_rx_pkg::RXR_STATUS, tba_rx_pkg::RXR_RUNNING);
     expect_ring(r, "RING_CTRL after the restart", tba_rx_pkg::RXR_CTRL, 1);
-    restart_ring.push_back(r);
-    restart_at.push_back(start_at);
-    restart_slot.push_back(clear ? 0 : slot);
-    restart_seq.push_back(seq);
-    $display("[bus] cycle %0d: ring %0d restarted%s, next slot %0d with sequence number %0d", start_at, r,
-             clear ? " after CLEAR" : "", clear ? 0 : slot, seq);
+    if (next_slot) begin
+      restart_ring.push_back(r);
+      restart_at.push_back(start_at);
+      restart_slot.push_back(clear ? 0 : slot);
+      restart_seq.push_back(seq);
+    end
+    if (clear)
+      $display("[bus] cycle %0d: ring %0d restarted after CLEAR, next slot 0 with sequence number %0d", start_at, r,
+               seq);
+    else $display("[bus] cycle %0d: ring %0d restarted, next slot %0d with sequence number %0d", start_at, r, slot, seq);
   endtask
 
   // END OF RUN CHECKS
@@ -300,6 +317,43 @@ class tba_rx_bus_tests;
     clear_bus_irq();
     void'(add_error(2, 0, $urandom_range(7), SLVERR));
     void'(add_error(3, 0, $urandom_range(7), DECERR));
+  endtask
+
+  // INTERRUPTS OF A SLOT LOST TO A HEADER ERROR
+  // SLVERR on the header of symbol 13 of ring 0, the last symbol of its
+  // first normal-CP subframe, and DECERR on the header of the first PRACH
+  // slot of ring 2, whose carrier alone has PRACH. Neither slot is
+  // published, so SF_DONE0 and PRACH stay clear until the next subframe and
+  // occasion. Ring 0 is restarted at the same PROD, ring 2 after a CLEAR.
+  task bus_err_irq();
+    tba_rx_bus_err hdr0;
+    tba_rx_bus_err hdr2;
+    hdr0 = add_error(0, 1, 0, SLVERR, LAST_NORMAL_SYMBOL);
+    hdr2 = add_error(2, 1, 0, DECERR);
+    fork
+      final_checks();
+    join_none
+    while (env.t0 < 0) @(negedge env.ctl.clk);
+    fork
+      begin
+        wait_error(hdr0);
+        expect_reg("IRQ_STATUS SF_DONE0 after a header error on the last symbol of the subframe",
+                   tba_rx_pkg::RX_REG_IRQ_STATUS, 32'd1 << tba_rx_pkg::RX_IRQ_SF_DONE0, 0);
+        error_state(hdr0, 0, 0);
+      end
+      begin
+        wait_error(hdr2);
+        expect_reg("IRQ_STATUS PRACH after a header error on the first PRACH slot", tba_rx_pkg::RX_REG_IRQ_STATUS,
+                   32'd1 << tba_rx_pkg::RX_IRQ_PRACH, 0);
+        error_state(hdr2, 1, 0);
+      end
+    join
+  endtask
+
+  task wait_error(tba_rx_bus_err e);
+    wait_response(e, env.tcase.run_cycles - ERROR_SPAN);
+    if (e.hit == null) return;
+    while (!env.sw.in_error[e.ring] && env.now() < e.hit.b_at - env.t0 + ERROR_SEEN_WAIT) @(negedge env.ctl.clk);
   endtask
 
   // PLACEMENT WRITES OUTSIDE THE FIELDS
