@@ -132,6 +132,24 @@ tdd_uppts_f4         four frames of TDD configuration 0 with two UpPTS symbols a
 prach23_both         four frames with format 2 in the even subframes of carrier 0 and
                      format 3 in subframes 0, 3 and 6 of carrier 1, whose occasion in
                      subframe 1 is skipped in every frame (release)
+bus_err_sym          DECERR on a data burst of ring 0, SLVERR on a header of ring 1 and
+                     DECERR on a later header of ring 0. In ERROR the ring reads RUN 0,
+                     RING_ERR_SLOT and PROD at the failed slot, the sequence number
+                     unchanged and the bus error interrupt, and writes nothing for one
+                     and a half symbol times. Ring 0 is cleared and given a new base
+                     there, and each ring's first slot after the restart is checked
+bus_err_prach        the same on the PRACH rings: DECERR on the first header of ring 3,
+                     which stays in ERROR over the next occasion, then SLVERR and DECERR
+                     on data bursts of both rings after the restart
+bus_err_irq          header errors on the slot of the last symbol of a subframe and on
+                     the first PRACH slot: SF_DONE0 and PRACH stay clear
+ring_place           ring 0 placed before the lock with bits outside the placement
+                     fields and SLOTS written as 1, then filled and wrapped at two
+                     slots. Ring 1 started with zero strides drops every slot for size
+ring_cons            CONS written as SLOTS: the ring never reads full and PROD wraps
+                     over unread slots, each read as it is published
+ring_size_slot,      strides that exactly fit 100 uncompressed and 25 compressed RBs,
+ring_size_block      beside a slot stride or a block stride 64 bytes short
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
