@@ -46,7 +46,8 @@ class tba_rx_bus_tests;
   // Called by the dispatch after its own settings, before the start
   static task hook(tba_rx_env env, string name, longint s0);
     tba_rx_bus_tests t;
-    if (!(name inside {"bus_err_sym", "bus_err_prach", "bus_err_irq", "ring_place", "ring_cons"})) return;
+    if (!(name inside {"bus_err_sym", "bus_err_prach", "bus_err_irq", "bus_err_stop", "ring_place", "ring_cons"}))
+      return;
     t = new(env, name, s0);
     // ERROR is left to the test, which restarts the ring itself
     env.sw.auto_restart = 0;
@@ -59,6 +60,7 @@ class tba_rx_bus_tests;
         "bus_err_sym": t.bus_err_sym();
         "bus_err_prach": t.bus_err_prach();
         "bus_err_irq": t.bus_err_irq();
+        "bus_err_stop": t.bus_err_stop();
         "ring_place": t.ring_place();
         "ring_cons": t.ring_cons();
         default: ;
@@ -354,6 +356,47 @@ class tba_rx_bus_tests;
     wait_response(e, env.tcase.run_cycles - ERROR_SPAN);
     if (e.hit == null) return;
     while (!env.sw.in_error[e.ring] && env.now() < e.hit.b_at - env.t0 + ERROR_SEEN_WAIT) @(negedge env.ctl.clk);
+  endtask
+
+  // HEADER ERROR WHILE STOPPING
+  // Ring 0 is stopped just after the first data burst of a slot, and the
+  // header of that slot is answered SLVERR. The header error sets ERROR
+  // whatever the ring was doing, so the ring must not end STOPPED.
+  task bus_err_stop();
+    tba_rx_bus_err hdr;
+    tba_rx_wburst  first = null;
+    longint        from;
+    bit [31:0]     st;
+    fork
+      final_checks();
+    join_none
+    while (env.t0 < 0) @(negedge env.ctl.clk);
+    env.wait_case(s0 + 2 * SYMBOL_CYCLES);
+    from = env.now();
+    while (first == null) begin
+      @(negedge env.ctl.clk);
+      foreach (env.ddr.all_bursts[i])
+        if (env.ddr.all_bursts[i].ring == 0 && !env.ddr.all_bursts[i].header && env.ddr.all_bursts[i].ant == 0 &&
+            env.ddr.all_bursts[i].offset == 0 && env.ddr.all_bursts[i].aw_at - env.t0 > from)
+          first = env.ddr.all_bursts[i];
+    end
+    hdr = add_error(0, 1, 0, SLVERR);
+    env.sw.write(ring_reg(0, tba_rx_pkg::RXR_CTRL), 32'd0);
+    expect_ring(0, "RING_STATUS after a stop with slot in progress", tba_rx_pkg::RXR_STATUS,
+                tba_rx_pkg::RXR_STOPPING);
+    $display("[bus] cycle %0d: ring 0 stopped with slot %0d in progress since cycle %0d", env.now(), first.slot,
+             first.aw_at - env.t0);
+    wait_response(hdr, env.tcase.run_cycles - ERROR_SPAN);
+    repeat (8) @(negedge env.ctl.clk);
+    env.sw.read(ring_reg(0, tba_rx_pkg::RXR_STATUS), st);
+    if (st[1:0] != tba_rx_pkg::RXR_ERROR) begin
+      env.error($sformatf("ring 0 status %0d after an error answer to the header of the slot that was STOPPING",
+                          st[1:0]));
+      return;
+    end
+    // the consumer skips a stopped ring, so the test reads the error itself
+    env.sw.found_error(0);
+    error_state(hdr, 0, 0);
   endtask
 
   // PLACEMENT WRITES OUTSIDE THE FIELDS
