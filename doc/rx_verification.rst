@@ -143,6 +143,8 @@ bus_err_prach        the same on the PRACH rings: DECERR on the first header of 
                      on data bursts of both rings after the restart
 bus_err_irq          header errors on the slot of the last symbol of a subframe and on
                      the first PRACH slot: SF_DONE0 and PRACH stay clear
+bus_err_stop         SLVERR on the header of the slot in progress of a STOPPING ring:
+                     the ring ends in ERROR, not STOPPED, and restarts at the same PROD
 ring_place           ring 0 placed before the lock with bits outside the placement
                      fields and SLOTS written as 1, then filled and wrapped at two
                      slots. Ring 1 started with zero strides drops every slot for size
