@@ -90,7 +90,7 @@ class tba_rx_sw_model;
       tba_rx_pkg::RXR_BASE_LO: if (stopped_state(r)) base[r][31:0] = {data[31:6], 6'd0};
       tba_rx_pkg::RXR_BASE_HI: if (stopped_state(r)) base[r][39:32] = data[7:0];
       tba_rx_pkg::RXR_SLOTS:
-      if (stopped_state(r)) slots[r] = (data[10:0] < 2) ? 2 : (data[10:0] > 1024) ? 1024 : int'(data[10:0]);
+      if (stopped_state(r)) slots[r] = (data < 2) ? 2 : (data > 1024) ? 1024 : int'(data[10:0]);  // whole word clamped
       tba_rx_pkg::RXR_SLOT_STRIDE: if (stopped_state(r)) slot_stride[r] = {data[19:6], 6'd0};
       tba_rx_pkg::RXR_BLOCK_STRIDE: if (stopped_state(r)) block_stride[r] = {data[19:6], 6'd0};
       tba_rx_pkg::RXR_CONS: begin
