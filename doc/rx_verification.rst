@@ -125,6 +125,18 @@ ring_stop            ring 0 stopped just after a slot's first data burst: STOPPI
 meters               clip level and power window committed at the lock, then the peak,
                      clip count and power of every antenna read through the register
                      map and checked against the driven samples
+regmap               every word address read from reset against the register tables
+                     (reset values, bits outside the fields, SLVERR and 0 for unmapped
+                     words), SLVERR and no change for writes to read-only and unmapped
+                     words, every field written with all ones and two patterns, the
+                     whole-word clamps of ADVANCE, UPPTS and SLOTS, CLEAR and RUN on
+                     every ring. While locked: SFN_INIT and ADVANCE taken only at the
+                     lock, IRQ_STATUS cleared bit by bit with o_irq following the
+                     enables, a counter kept by a write with bit 0 clear, and a clip
+                     level, power window and carrier enable written after the commit
+                     left out of the frame bank
+regmap_commit        as regmap, with COMMIT_REQ, STATUS and IRQ_STATUS read through the
+                     pins from four cycles before the first frame start to one after it
 fdd_full20           20 frames of FDD at full load: 100 RBs uncompressed with normal CP
                      on both carriers and format 0 in every subframe of both (release)
 tdd_uppts_f4         four frames of TDD configuration 0 with two UpPTS symbols and
