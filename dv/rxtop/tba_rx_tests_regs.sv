@@ -251,6 +251,41 @@ class tba_rx_regs_tests;
              n_unmapped);
   endtask
 
+  // Write through the pins with byte strobes, AW and W together
+  task strobe_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    virtual tba_axil_if vif = env.bus.vif;
+    bit     aw_done = 0;
+    bit     w_done = 0;
+    longint start = env.ctl.cycle;
+    if (!holding) env.bus.lock();
+    @(negedge env.ctl.clk);
+    vif.awvalid <= 1'b1;
+    vif.awaddr <= addr;
+    vif.wvalid <= 1'b1;
+    vif.wdata <= data;
+    vif.wstrb <= strb;
+    vif.bready <= 1'b1;
+    forever begin
+      @(posedge env.ctl.clk);
+      if (env.ctl.cycle - start > env.bus.timeout) $fatal(1, "[regs] write of %h to %h not answered", data, addr);
+      if (vif.awvalid && vif.awready) aw_done = 1;
+      if (vif.wvalid && vif.wready) w_done = 1;
+      if (vif.bvalid && vif.bready) begin
+        n_checks++;
+        if (vif.bresp != OKAY)
+          env.error($sformatf("[regs] write of %h with strobes %b to %s answered %0d", data, strb, name_of(addr),
+                              vif.bresp));
+        break;
+      end
+      @(negedge env.ctl.clk);
+      if (aw_done) vif.awvalid <= 1'b0;
+      if (w_done) vif.wvalid <= 1'b0;
+    end
+    @(negedge env.ctl.clk);
+    env.bus.idle();
+    if (!holding) env.bus.busy = 0;
+  endtask
+
   // Read through the pins with the AR handshake in case cycle h
   task pin_read(bit [11:0] addr, longint h, output bit [31:0] data, output longint ar_at);
     virtual tba_axil_if vif = env.bus.vif;
@@ -344,6 +379,7 @@ class tba_rx_regs_tests;
       expect_read(rw[i], map[rw[i]].reset, "written back to its reset value");
     end
     clamps();
+    strobes();
 
     // write-one-to-clear and write-to-clear registers hold no written data
     expect_write(IRQ_STATUS, 32'hFFFFFFFF, OKAY);
@@ -395,12 +431,43 @@ class tba_rx_regs_tests;
     end
   endtask
 
+  // A byte with its strobe low keeps its value, and clamps compare the word
+  // after the strobes
+  task strobes();
+    bit [11:0] slots = RING_BASE + RING_SLOTS;
+    strobe_write(IRQ_ENABLE, 32'hFFFFFFFF, 4'b0010);
+    expect_read(IRQ_ENABLE, 32'h0000FF00, "after a write of all ones with strobe 1");
+    strobe_write(IRQ_ENABLE, 32'h000000AA, 4'b0001);
+    expect_read(IRQ_ENABLE, 32'h0000FFAA, "after a write of AA with strobe 0");
+    expect_write(IRQ_ENABLE, 0, OKAY);
+    strobe_write(ADVANCE, 32'hFFFFFFFF, 4'b0001);
+    expect_read(ADVANCE, 32'h000000FF, "after a write of all ones with strobe 0");
+    strobe_write(ADVANCE, 32'hFFFFFFFF, 4'b0100);
+    expect_read(ADVANCE, ADVANCE_MAX, "after a write of all ones with strobe 2 over FF");
+    expect_write(ADVANCE, 32'h00001234, OKAY);
+    strobe_write(ADVANCE, 32'h80000000, 4'b1000);
+    expect_read(ADVANCE, ADVANCE_MAX, "after a write of 80 in byte 3 over 1234");
+    expect_write(ADVANCE, 0, OKAY);
+    strobe_write(UPPTS, 32'h00000100, 4'b0010);
+    expect_read(UPPTS, 2, "after a write of 1 in byte 1");
+    expect_write(UPPTS, 0, OKAY);
+    strobe_write(slots, 32'h00000400, 4'b0010);
+    expect_read(slots, 1024, "after a write of 4 in byte 1 over 2");
+    expect_write(slots, 2, OKAY);
+    strobe_write(slots, 32'h00000100, 4'b0010);
+    expect_read(slots, 258, "after a write of 1 in byte 1 over 2");
+    expect_write(slots, 2, OKAY);
+  endtask
+
   // CTRL: reserved bits, relock pulse, commit request set by 1 and kept by 0
   task commands();
     bit [31:0] st;
     bit [1:0]  resp;
     bit        busy_seen = 0;
     longint    from;
+    strobe_write(CTRL, 32'hFFFFFFFF, 4'b1110);
+    expect_read(CTRL, 0, "after a write of all ones with strobe 0 low");
+    expect_read(STATUS, 0, "after a write of CTRL with strobe 0 low");
     expect_write(CTRL, 32'hFFFFFFFC, OKAY);
     expect_read(CTRL, 0, "after a write of FFFFFFFC");
     expect_read(STATUS, 0, "after a CTRL write without command bits");
@@ -432,6 +499,10 @@ class tba_rx_regs_tests;
       bit [11:0] b = RING_BASE + 12'(64 * r);
       expect_write(b + RING_CONS, 32'hFFFFF2A5, OKAY);
       expect_read(b + RING_CONS, 32'h2A5, "after a write of FFFFF2A5");
+      strobe_write(b + RING_CTRL, 32'hFFFFFFFF, 4'b1110);
+      expect_read(b + RING_CTRL, 0, "after a write of all ones with strobe 0 low");
+      expect_read(b + RING_STATUS, RING_STOPPED, "after a write of RING_CTRL with strobe 0 low");
+      expect_read(b + RING_CONS, 32'h2A5, "after a write of RING_CTRL with strobe 0 low");
       expect_write(b + RING_CTRL, 32'hFFFFFFFE, OKAY);
       expect_read(b + RING_CTRL, 0, "after CLEAR with every other bit but RUN");
       expect_read(b + RING_CONS, 0, "after CLEAR");
@@ -512,6 +583,8 @@ class tba_rx_regs_tests;
     expect_read(CNT_BASE, 1, "after one stray pulse");
     sw_write(CNT_BASE, 32'hFFFFFFFE);
     expect_read(CNT_BASE, 1, "after a write with bit 0 clear");
+    strobe_write(CNT_BASE, 32'hFFFFFFFF, 4'b1110);
+    expect_read(CNT_BASE, 1, "after a write of all ones with strobe 0 low");
     sw_write(CNT_BASE, 32'h1);
     expect_read(CNT_BASE, 0, "after a write of 1");
     irq_clear();
@@ -591,7 +664,9 @@ class tba_rx_regs_tests;
     set[IRQ_PULSE_ERROR] = 0;
     expect_read(IRQ_STATUS, set, "after a write of the pulse error bit");
     expect_irq(1, "with LOCKED set and enabled");
-    sw_write(IRQ_STATUS, 32'(1) << IRQ_LOCKED);
+    strobe_write(IRQ_STATUS, 32'hFFFFFFFF, 4'b1101);
+    expect_read(IRQ_STATUS, set, "after a write of all ones with strobe 1 low");
+    strobe_write(IRQ_STATUS, 32'(1) << IRQ_LOCKED, 4'b0010);
     expect_read(IRQ_STATUS, 0, "after a write of the LOCKED bit");
     expect_irq(0, "with IRQ_STATUS clear");
   endtask
