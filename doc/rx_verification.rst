@@ -128,9 +128,9 @@ meters               clip level and power window committed at the lock, then the
 regmap               every word address read from reset against the register tables
                      (reset values, bits outside the fields, SLVERR and 0 for unmapped
                      words), SLVERR and no change for writes to read-only and unmapped
-                     words, every field written with all ones and two patterns, the
-                     whole-word clamps of ADVANCE, UPPTS and SLOTS, CLEAR and RUN on
-                     every ring. While locked: SFN_INIT and ADVANCE taken only at the
+                     words, every field written with all ones and two patterns, byte
+                     strobes, the whole-word clamps of ADVANCE, UPPTS and SLOTS, CLEAR
+                     and RUN on every ring. While locked: SFN_INIT and ADVANCE taken only at the
                      lock, IRQ_STATUS cleared bit by bit with o_irq following the
                      enables, a counter kept by a write with bit 0 clear, and a clip
                      level, power window and carrier enable written after the commit
