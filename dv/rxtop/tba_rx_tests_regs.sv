@@ -78,6 +78,7 @@ class tba_rx_regs_tests;
   localparam bit [31:0] METER_LOG2_SHADOW = 32'd4;
   localparam longint SLACK = 16;  // samples of port-to-meter latency either side
   localparam longint FLUSH_MOST = 200000;
+  localparam int RESET_LEN = 20;
 
   tba_rx_env env;
   string     name;
@@ -401,9 +402,29 @@ class tba_rx_regs_tests;
     after[CTRL] = 32'h1;
     after[STATUS] = 32'h2;
     sweep("after the map writes", after);
+    second_reset();
 
     // clip level of the lock's commit
     sw_write(CLIP_LEVEL, CLIP_COMMITTED);
+  endtask
+
+  // Every writable register away from its reset value and ring 2 running,
+  // then a reset of RESET_LEN cycles with ID read in the first cycle after it
+  task second_reset();
+    bit [31:0] none[bit [11:0]];
+    bit [11:0] ring2 = RING_BASE + 12'(64 * 2);
+    foreach (map[a])
+      if (map[a].access == "RW" || map[a].access == "S" || map[a].access == "P") begin
+        expect_write(a, ~map[a].reset, OKAY);
+        expect_read(a, stored(a, ~map[a].reset), "before the second reset");
+      end
+    expect_write(ring2 + RING_CTRL, 32'h1, OKAY);
+    expect_read(ring2 + RING_STATUS, RING_RUNNING, "before the second reset");
+    expect_read(CTRL, 32'h1, "before the second reset");
+    env.ctl.rst_n <= 1'b0;
+    repeat (RESET_LEN) @(negedge env.ctl.clk);
+    env.release_and_read();
+    sweep("after a second reset", none);
   endtask
 
   // Whole-word compare of the clamped registers
