@@ -130,11 +130,12 @@ regmap               every word address read from reset against the register tab
                      words), SLVERR and no change for writes to read-only and unmapped
                      words, every field written with all ones and two patterns, byte
                      strobes, the whole-word clamps of ADVANCE, UPPTS and SLOTS, CLEAR
-                     and RUN on every ring. While locked: SFN_INIT and ADVANCE taken only at the
-                     lock, IRQ_STATUS cleared bit by bit with o_irq following the
-                     enables, a counter kept by a write with bit 0 clear, and a clip
-                     level, power window and carrier enable written after the commit
-                     left out of the frame bank
+                     and RUN on every ring, and the reset values again after a second
+                     reset with every writable register changed. While locked: SFN_INIT
+                     and ADVANCE taken only at the lock, IRQ_STATUS cleared bit by bit
+                     with o_irq following the enables, a counter kept by a write with
+                     bit 0 clear, and a clip level, power window and carrier enable
+                     written after the commit left out of the frame bank
 regmap_commit        as regmap, with COMMIT_REQ, STATUS and IRQ_STATUS read through the
                      pins from four cycles before the first frame start to one after it
 fdd_full20           20 frames of FDD at full load: 100 RBs uncompressed with normal CP
