@@ -87,6 +87,7 @@ class tba_rx_regs_tests;
   int        sfn_init;
   bit        holding;  // the bus is held for this test between its accesses
   int        n_checks;
+  longint    last_b_at;  // B handshake of the last strobe_write, case cycles
   tba_rx_reg_spec map[bit [11:0]];
 
   function new(tba_rx_env env, string name, longint s0);
@@ -272,6 +273,7 @@ class tba_rx_regs_tests;
       if (vif.awvalid && vif.awready) aw_done = 1;
       if (vif.wvalid && vif.wready) w_done = 1;
       if (vif.bvalid && vif.bready) begin
+        last_b_at = env.ctl.cycle - env.t0;
         n_checks++;
         if (vif.bresp != OKAY)
           env.error($sformatf("[regs] write of %h with strobes %b to %s answered %0d", data, strb, name_of(addr),
@@ -404,8 +406,8 @@ class tba_rx_regs_tests;
     sweep("after the map writes", after);
     second_reset();
 
-    // clip level of the lock's commit
-    sw_write(CLIP_LEVEL, CLIP_COMMITTED);
+    // clip level of the lock's commit, or just before the frame start
+    if (!$test$plusargs("commit_edge")) sw_write(CLIP_LEVEL, CLIP_COMMITTED);
   endtask
 
   // Every writable register away from its reset value and ring 2 running,
@@ -634,11 +636,23 @@ class tba_rx_regs_tests;
   // cycle S0 - 4 and 0 from S0 + 1, and the commit interrupt is clear up to
   // S0 - 4 and set from S0 + 1. A read returns the value of the cycle after
   // its AR handshake.
+  //
+  // The clip level is written with its update cycle u at S0 - 9, so u <= k
+  // and the frame bank of the first frame holds it.
   task commit_edge();
     bit [11:0] addr[4] = '{CTRL, STATUS, IRQ_STATUS, CTRL};
     longint    at = s0 - 5;
     env.wait_case(s0 - 400);
     env.bus.lock();
+    holding = 1;
+    env.wait_case(s0 - 11);
+    strobe_write(CLIP_LEVEL, CLIP_COMMITTED, 4'hF);
+    holding = 0;
+    n_checks++;
+    if (last_b_at > s0 - 4)
+      env.error($sformatf("[regs] CLIP_LEVEL write aimed before cycle %0d took effect in %0d", s0 - 4, last_b_at));
+    $display("[regs] cycle %0d: CLIP_LEVEL %0d written, %0d cycles before the frame start", last_b_at, CLIP_COMMITTED,
+             s0 - last_b_at);
     foreach (addr[i]) begin
       bit [31:0] v;
       longint    ar_at;
