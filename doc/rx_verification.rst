@@ -137,7 +137,9 @@ regmap               every word address read from reset against the register tab
                      bit 0 clear, and a clip level, power window and carrier enable
                      written after the commit left out of the frame bank
 regmap_commit        as regmap, with COMMIT_REQ, STATUS and IRQ_STATUS read through the
-                     pins from four cycles before the first frame start to one after it
+                     pins from four cycles before the first frame start to one after
+                     it, and the clip level written nine cycles before that frame start,
+                     so that the meters of the first frame must use it
 fdd_full20           20 frames of FDD at full load: 100 RBs uncompressed with normal CP
                      on both carriers and format 0 in every subframe of both (release)
 tdd_uppts_f4         four frames of TDD configuration 0 with two UpPTS symbols and
