@@ -61,6 +61,7 @@ class tba_rx_regs_tests;
   localparam bit [1:0] RING_STOPPED = 2'd0;
   localparam bit [1:0] RING_RUNNING = 2'd1;
   localparam bit [1:0] RING_STOPPING = 2'd2;
+  localparam bit [1:0] RING_ERROR = 2'd3;
   localparam int IRQ_PULSE_ERROR = 0;
   localparam int IRQ_COMMIT = 14;
   localparam int IRQ_LOCKED = 15;
@@ -102,6 +103,10 @@ class tba_rx_regs_tests;
     tba_rx_regs_tests t;
     if (name != "regmap") return;
     t = new(env, name, s0);
+    // The first header is answered SLVERR, and the ring stays in ERROR
+    // until this test restarts it
+    env.ddr.err_hdr.push_back(0);
+    env.sw.auto_restart = 0;
     // The setup writes wait until the map has been checked from reset
     env.bus.busy = 1;
     t.holding = 1;
@@ -628,6 +633,33 @@ class tba_rx_regs_tests;
       env.error("[regs] on no antenna does the peak before the writes with bit 0 clear exceed every later sample");
     expect_read(CLIP_LEVEL, CLIP_SHADOW, "at the end");
     expect_read(METER_CTRL, METER_LOG2_SHADOW, "at the end");
+    ring_error();
+  endtask
+
+  // Ring 0 in ERROR after its first header: RUN reads 0, and BASE is taken
+  // before the restart, so the next slot goes to the new place
+  task ring_error();
+    bit [11:0] b = RING_BASE;
+    bit [31:0] lo = env.sw.base[0][31:0] ^ 32'h00100000;
+    bit [31:0] hi = 32'(env.sw.base[0][39:32] ^ 8'h10);
+    longint    limit = env.tcase.run_cycles - 20000;
+    while (!env.sw.in_error[0] && env.now() < limit) @(negedge env.ctl.clk);
+    n_checks++;
+    if (!env.sw.in_error[0]) begin
+      env.error($sformatf("[regs] ring 0 not in ERROR by cycle %0d", limit));
+      return;
+    end
+    expect_read(b + RING_STATUS, RING_ERROR, "after a header error");
+    expect_read(b + RING_CTRL, 0, "after a header error");
+    expect_read(b + RING_ERR_SLOT, 0, "after an error on the header of slot 0");
+    expect_read(b + RING_PROD, 0, "after an error on the header of slot 0");
+    sw_write(b + RING_BASE_LO, lo);
+    sw_write(b + RING_BASE_HI, hi);
+    expect_read(b + RING_BASE_LO, lo, "after a write in ERROR");
+    expect_read(b + RING_BASE_HI, hi, "after a write in ERROR");
+    sw_write(b + RING_CTRL, 32'h1);
+    expect_read(b + RING_STATUS, RING_RUNNING, "after the restart");
+    $display("[regs] cycle %0d: ring 0 moved to %h while in ERROR and restarted", env.now(), {hi[7:0], lo});
   endtask
 
   // The commit is at the frame start S0, within a cycle: the units see the
