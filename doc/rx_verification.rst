@@ -134,8 +134,10 @@ regmap               every word address read from reset against the register tab
                      reset with every writable register changed. While locked: SFN_INIT
                      and ADVANCE taken only at the lock, IRQ_STATUS cleared bit by bit
                      with o_irq following the enables, a counter kept by a write with
-                     bit 0 clear, and a clip level, power window and carrier enable
-                     written after the commit left out of the frame bank
+                     bit 0 clear, a clip level, power window and carrier enable written
+                     after the commit left out of the frame bank, and ring 0 moved
+                     while in ERROR after a header error, its next slot written at the
+                     new base
 regmap_commit        as regmap, with COMMIT_REQ, STATUS and IRQ_STATUS read through the
                      pins from four cycles before the first frame start to one after
                      it, and the clip level written nine cycles before that frame start,
