@@ -93,13 +93,18 @@ Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
 
 Settings are shadow registers. A write of 1 to CTRL[0] requests a commit,
-which happens at the next frame start in ADC time. The frame's symbols, their
+which serves the next frame start in ADC time. The frame's symbols, their
 windows and slots, the down-conversion frequency and gains from the first
-sample of the frame, and the meters all use the bank committed at or before
-that frame's start. A request made in the cycle of a frame start may take
-effect at that frame or the next one. STATUS[1] is high from the request until
-the commit, and the commit interrupt marks it. The request stays pending
-across a relock and is served at the first frame start after the new lock.
+sample of the frame, and the meters all use the bank committed for that
+frame's start. The bank is copied 16 cycles ahead of the frame start, so
+that every unit holds it when the frame's first sample arrives. A request
+pending, and a shadow write answered, 17 or more cycles before a frame start
+is served at that frame. One made in the last 16 cycles before a frame start
+may take effect at that frame or at the next commit, and software that needs
+a setting in a given frame writes it earlier. STATUS[1] is high from the
+request until the commit, and the commit interrupt marks it. The request
+stays pending across a relock and is served at the first frame start after
+the new lock.
 
 ADC port
 --------

@@ -139,9 +139,9 @@ regmap               every word address read from reset against the register tab
                      while in ERROR after a header error, its next slot written at the
                      new base
 regmap_commit        as regmap, with COMMIT_REQ, STATUS and IRQ_STATUS read through the
-                     pins from four cycles before the first frame start to one after
-                     it, and the clip level written nine cycles before that frame start,
-                     so that the meters of the first frame must use it
+                     pins 40 to 32 cycles before the first frame start and again after
+                     it, and the clip level answered 17 or more cycles before that
+                     frame start, so that the meters of the first frame must use it
 fdd_full20           20 frames of FDD at full load: 100 RBs uncompressed with normal CP
                      on both carriers and format 0 in every subframe of both (release)
 tdd_uppts_f4         four frames of TDD configuration 0 with two UpPTS symbols and

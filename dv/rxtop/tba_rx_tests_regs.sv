@@ -662,41 +662,44 @@ class tba_rx_regs_tests;
     $display("[regs] cycle %0d: ring 0 moved to %h while in ERROR and restarted", env.now(), {hi[7:0], lo});
   endtask
 
-  // The commit is at the frame start S0, within a cycle: the units see the
-  // new bank from k + 1, which must hold the frame's first sample (slot S0)
-  // and not the one before it (S0 - 4). COMMIT_REQ therefore reads 1 up to
-  // cycle S0 - 4 and 0 from S0 + 1, and the commit interrupt is clear up to
-  // S0 - 4 and set from S0 + 1. A read returns the value of the cycle after
-  // its AR handshake.
+  // The bank is copied 16 cycles ahead of the frame start S0. A request
+  // pending and a shadow write answered by S0 - 17 are served at S0, and
+  // either outcome is allowed in the 16 cycles after that. COMMIT_REQ
+  // therefore reads 1 up to S0 - 17 and 0 from S0 + 1, and the commit
+  // interrupt is clear up to S0 - 17 and set from S0 + 1. A read returns the
+  // value of the cycle after its AR handshake.
   //
-  // The clip level is written with its update cycle u at S0 - 9, so u <= k
-  // and the frame bank of the first frame holds it.
+  // The clip level is answered at S0 - 17 or before, so the frame bank of
+  // the first frame holds it.
   task commit_edge();
-    bit [11:0] addr[4] = '{CTRL, STATUS, IRQ_STATUS, CTRL};
-    longint    at = s0 - 5;
+    bit [11:0] addr[5] = '{CTRL, STATUS, IRQ_STATUS, CTRL, STATUS};
+    longint    at = s0 - 40;
     env.wait_case(s0 - 400);
     env.bus.lock();
     holding = 1;
-    env.wait_case(s0 - 11);
-    strobe_write(CLIP_LEVEL, CLIP_COMMITTED, 4'hF);
-    holding = 0;
-    n_checks++;
-    if (last_b_at > s0 - 4)
-      env.error($sformatf("[regs] CLIP_LEVEL write aimed before cycle %0d took effect in %0d", s0 - 4, last_b_at));
-    $display("[regs] cycle %0d: CLIP_LEVEL %0d written, %0d cycles before the frame start", last_b_at, CLIP_COMMITTED,
-             s0 - last_b_at);
     foreach (addr[i]) begin
       bit [31:0] v;
       longint    ar_at;
       longint    c;
       bit        pending;
+      if (i == 3) begin
+        env.wait_case(s0 - 22);
+        strobe_write(CLIP_LEVEL, CLIP_COMMITTED, 4'hF);
+        n_checks++;
+        if (last_b_at > s0 - 17)
+          env.error($sformatf("[regs] CLIP_LEVEL write aimed at cycle %0d or before was answered in %0d", s0 - 17,
+                              last_b_at));
+        $display("[regs] cycle %0d: CLIP_LEVEL %0d written, %0d cycles before the frame start", last_b_at,
+                 CLIP_COMMITTED, s0 - last_b_at);
+        at = s0;
+      end
       pin_read(addr[i], at, v, ar_at);
       c = ar_at + 1;
       n_checks++;
       if (ar_at != at) env.error($sformatf("[regs] %s read aimed at cycle %0d was taken in %0d", name_of(addr[i]), at,
                                            ar_at));
-      pending = c <= s0 - 4;
-      if (c > s0 - 4 && c <= s0) $display("[regs] %s in cycle %0d, inside the commit window: %h", name_of(addr[i]), c, v);
+      pending = c <= s0 - 17;
+      if (c > s0 - 17 && c <= s0) $display("[regs] %s in cycle %0d, inside the commit window: %h", name_of(addr[i]), c, v);
       else
         case (addr[i])
           CTRL: check($sformatf("CTRL in cycle %0d (S0 %0d)", c, s0), v, 32'(pending));
@@ -706,8 +709,9 @@ class tba_rx_regs_tests;
                 (32'(1) << IRQ_LOCKED) | (pending ? 32'h0 : 32'(1) << IRQ_COMMIT));
           default: ;
         endcase
-      at = (i == 0) ? s0 : ar_at + 4;
+      at = ar_at + 4;
     end
+    holding = 0;
     env.bus.busy = 0;
   endtask
 
