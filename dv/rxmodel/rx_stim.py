@@ -972,6 +972,40 @@ def pool_worst_bank(test, bank, second):
     return out
 
 
+# PRACH SETTINGS AT THEIR EDGES
+# Runs named prach_cfg_* run both PRACH rings, also the ring of a carrier
+# whose settings give no occasion, so that a slot written for it is seen.
+
+PRACH_CFG_BLOCK = 3392  # 839 bins of four bytes, in whole 64-byte units
+PRACH_CFG_SLOT = rm.HDR_BYTES + 4 * PRACH_CFG_BLOCK
+
+
+def prach_cfg_rings(test, rings):
+    if not test.startswith("prach_cfg"):
+        return rings
+    for ring in range(rm.N_CAR, rm.N_RING):
+        if not rings[ring]["run"]:
+            rings[ring] = {"base": (1 + ring) << 32, "slots": 64, "slot_stride": PRACH_CFG_SLOT,
+                           "block_stride": PRACH_CFG_BLOCK, "run": True}
+    return rings
+
+
+def prach_cfg_guard(test, case, iq, skips):
+    """Every FFT stage of every PRACH job of a prach_cfg run stays clear of
+    saturation, so that its bins are compared in full whatever the shift."""
+    if not test.startswith("prach_cfg"):
+        return
+    model = rm.RxModel(case, iq[:, :, 0] + 1j * iq[:, :, 1], skips)
+    for rep in case.data.get("prach", []):
+        for ant in range(rm.N_ANT):
+            peak = fr.stage_peak(model.prach_capture(rep, ant), rep["fft_shift"], False)
+            if fr.verdict(peak) is not False:
+                raise rm.RxError("carrier %d SFN %d sf %d rep %d ant %d: PRACH FFT stages peak at"
+                                 " %.2f of full scale with shift 0x%03X"
+                                 % (rep["car"], rep["sfn"], rep["subframe"], rep["rep"], ant,
+                                    peak / fr.FULL_SCALE, rep["fft_shift"]))
+
+
 # GENERATOR
 
 
@@ -1085,6 +1119,7 @@ def generate(rundir, seed, test, keys=None):
 
     banks = [b for lock in locks for b in lock["banks"]]
     rings = draw_rings(rng, banks, keys, prach_rng)
+    rings = prach_cfg_rings(test, rings)
     lines = -(-(run_cycles - adc_first) // rm.CYC_PER_ADC)
     data = {
         "test": test, "seed": seed, "run_cycles": run_cycles,
@@ -1154,6 +1189,7 @@ def generate(rundir, seed, test, keys=None):
     if test.startswith("sat_"):
         add_saturation(case, iq, skips, keys)
     expect_saturation(case, iq, skips)
+    prach_cfg_guard(test, case, iq, skips)
 
     stim.case = case
     stim.iq = iq
