@@ -1,0 +1,47 @@
+import pytest
+
+import rx_model as rm
+import rx_stim as rs
+
+BASE = {"en0": 1, "en1": 1, "prach_even0": 0, "prach_even1": 0, "margin": 8000, "symbols": 2}
+
+
+def occasions(stim):
+    return sorted((o["car"], o["frame"], o["subframe"]) for o in stim.case.data["prach_occasions"])
+
+
+def test_ring_of_a_carrier_without_occasions_runs():
+    keys = dict(BASE, prach_en0=0, prach_format0=0, prach_mask0=0x3FF, prach_format1=0, prach_mask1=1)
+    stim = rs.generate(None, 201, "prach_cfg_off", keys)
+    assert [r["run"] for r in stim.case.data["rings"]] == [True] * rm.N_RING
+    assert stim.case.data["rings"][2]["block_stride"] >= rm.prach_block_bytes(0)
+    assert occasions(stim) == [(1, 0, 0)]
+
+
+def test_other_names_keep_the_ring_stopped():
+    keys = dict(BASE, prach_en0=0, prach_format0=0, prach_mask0=0x3FF, prach_format1=0, prach_mask1=1)
+    stim = rs.generate(None, 201, "prach_off", keys)
+    assert not stim.case.data["rings"][2]["run"]
+
+
+@pytest.mark.parametrize("fmt", [5, 6, 7])
+def test_formats_above_four_give_no_occasion(fmt):
+    keys = dict(BASE, prach_format0=fmt, prach_mask0=0x3FF, prach_format1=0, prach_mask1=1)
+    stim = rs.generate(None, 204, "prach_cfg_fmt", keys)
+    assert occasions(stim) == [(1, 0, 0)]
+
+
+def test_format_four_needs_two_uppts_symbols():
+    pattern = sum(t << (2 * sf) for sf, t in enumerate((0, 1, 2, 3, 2, 0, 1, 2, 2, 2)))
+    keys = dict(BASE, tdd_pattern=pattern, uppts=1, prach_format0=4, prach_mask0=0x3FF,
+                prach_format1=0, prach_mask1=0x3FF, prach_occasions=3)
+    stim = rs.generate(None, 208, "prach_cfg_f4up1", keys)
+    assert {o[0] for o in occasions(stim)} == {1}
+    assert [o[2] for o in occasions(stim)] == [2, 3, 4]
+
+
+def test_loud_capture_without_shifts_is_refused():
+    keys = dict(BASE, n_rb0=6, prach_level=20.0, prach_format0=0, prach_mask0=1, prach_shift0=0,
+                prach_format1=6, prach_mask1=0x3FF, gain=0x1000)
+    with pytest.raises(rm.RxError, match="FFT stages peak"):
+        rs.generate(None, 206, "prach_cfg_shift0", keys)
