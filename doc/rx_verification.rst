@@ -117,6 +117,18 @@ prach_size           format 4 to 0 across a relock with PRACH strides that fit f
                      4 only: slot-size drop, counter, no write outside a slot
 prach_x2_f3          format 3 on carrier 0 and format 1 on carrier 1 in subframe 9 of
                      an even frame across the PRACH settings commit (release)
+prach_cfg_off,       one carrier has settings that give no occasion while the other
+prach_cfg_mask0,     captures: enable bit clear, empty subframe mask, carrier disabled,
+prach_cfg_caroff,    formats 5 to 7, format 4 in FDD or with one UpPTS symbol (formats
+prach_cfg_fmt5,      0 to 3 there only in U subframes, pattern value 3 among them). Both
+prach_cfg_fmt7,      PRACH rings run, so a slot of that carrier would be seen. NCO words
+prach_cfg_f4fdd,     0 and 0xFFFFFFFF on the capturing carrier, and 0x000 PRACH_SHIFT
+prach_cfg_f4up1,     with a preamble 20 dB above the data, so that the bins of all
+prach_cfg_shift0     eleven unshifted stages peak near 0.9 of full scale
+prach_cfg_f4ecp      format 4 in the S subframes of a carrier with extended CP there and
+                     of one with normal CP
+prach_cfg_even       even frames only on carrier 0 from SFN 1023 to SFN 0, every
+                     subframe on carrier 1 (release, a frame and a subframe)
 ring_stop            ring 0 stopped just after a slot's first data burst: STOPPING until
                      the slot is published, then STOPPED and no write. Placement writes
                      ignored while running, SLOTS stored as 2 and 1,024 at the limits,
@@ -139,8 +151,25 @@ to 7 million cycles), so the landing list runs the first two in the team's
 simulator alone and ``pool_worst`` in Verilator alone, where its cover bin
 counts. The runs
 marked release, ``reconfig_ok``, ``prach_x2_f3``, ``fdd_full20``,
-``tdd_uppts_f4`` and ``prach23_both``, stand in ``tb_rx_top.release``, which
-``make rx-release`` and ``make regress`` run.
+``tdd_uppts_f4``, ``prach23_both`` and ``prach_cfg_even``, stand in
+``tb_rx_top.release``, which ``make rx-release`` and ``make regress`` run.
+
+The ``prach_cfg`` runs list their occasions by hand from the occasion rule
+of the PRACH section for the settings that each run line fixes, and a run
+fails if its line gives other settings. Every
+PRACH job pushed to the scheduler must name a listed occasion and repetition,
+and every listed repetition whose last sequence sample lies more than 10,000
+cycles before the check must have exactly one job on each of its carrier's
+four streams. The slots are checked against the model as in the other PRACH
+runs, and the PRACH registers of both carriers must read back as written, a
+format of 5 to 7 included. The stimulus refuses a case in which an FFT stage
+of a PRACH job could come near full scale.
+
+At a PRACH_SHIFT of eleven shifts, and with NCO words near 0x80000000 that
+move the capture band into the down-converter's stop band, the bins stay
+within their bound but a repetition cannot reach the 60 dB of the accuracy
+section, because the rounding of the output or of the capture sample sets the
+ratio. No run uses those settings.
 
 The ``prach_tail`` runs read the job starts at the scheduler's FFT port
 through a monitor bound into ``tba_rxsched``, and take the window and capture
