@@ -990,6 +990,24 @@ def prach_cfg_rings(test, rings):
     return rings
 
 
+PRACH_CTRL_OUTSIDE = 0xFC00FFE0  # bits outside enable, format, even only and mask
+PRACH_SHIFT_OUTSIDE = 0xFFFFF800
+KEYS["prach_high_bits"] = int
+
+
+def prach_cfg_sections(test, keys, regs, sections):
+    """+prach_high_bits=1 sets every bit outside the fields in the PRACH_CTRL
+    and PRACH_SHIFT writes of both carriers, which must change nothing."""
+    if not test.startswith("prach_cfg") or not keys.get("prach_high_bits"):
+        return sections
+    extra = {}
+    for car in range(rm.N_CAR):
+        extra[rm.car_reg(regs, car, "RX_CAR_PRACH_CTRL")] = PRACH_CTRL_OUTSIDE
+        extra[rm.car_reg(regs, car, "RX_CAR_PRACH_SHIFT")] = PRACH_SHIFT_OUTSIDE
+    return [(cycle, [(address, data | extra.get(address, 0)) for address, data in writes])
+            for cycle, writes in sections]
+
+
 def prach_cfg_guard(test, case, iq, skips):
     """Every FFT stage of every PRACH job of a prach_cfg run stays clear of
     saturation, so that its bins are compared in full whatever the shift."""
@@ -1179,6 +1197,8 @@ def generate(rundir, seed, test, keys=None):
         else:
             relock = [(regs["RX_REG_CTRL"], 2)] + settings(locks[1], False)
             sections.append((locks[0]["relock_cycle"], relock))
+
+    sections = prach_cfg_sections(test, keys, regs, sections)
 
     # SAMPLES
     iq = build_signal(stim, rng, case, level_lsb, modulation)

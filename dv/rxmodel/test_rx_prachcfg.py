@@ -45,3 +45,27 @@ def test_loud_capture_without_shifts_is_refused():
                 prach_format1=6, prach_mask1=0x3FF, gain=0x1000)
     with pytest.raises(rm.RxError, match="FFT stages peak"):
         rs.generate(None, 206, "prach_cfg_shift0", keys)
+
+
+def test_bits_outside_the_fields_go_into_the_prach_writes_only():
+    keys = dict(BASE, prach_high_bits=1, prach_format0=7, prach_mask0=0x3FF, prach_format1=1,
+                prach_mask1=1)
+    plain = dict(keys, prach_high_bits=0)
+    regs = rm.register_map()
+    high = rs.generate(None, 204, "prach_cfg_fmt7", keys).sections
+    low = rs.generate(None, 204, "prach_cfg_fmt7", plain).sections
+    ctrl = {rm.car_reg(regs, c, "RX_CAR_PRACH_CTRL") for c in range(rm.N_CAR)}
+    shift = {rm.car_reg(regs, c, "RX_CAR_PRACH_SHIFT") for c in range(rm.N_CAR)}
+    changed = 0
+    for (_, a), (_, b) in zip(high, low):
+        for (addr, data), (addr_low, data_low) in zip(a, b):
+            assert addr == addr_low
+            if addr in ctrl:
+                assert data == data_low | rs.PRACH_CTRL_OUTSIDE
+                changed += 1
+            elif addr in shift:
+                assert data == data_low | rs.PRACH_SHIFT_OUTSIDE
+                changed += 1
+            else:
+                assert data == data_low
+    assert changed == 4
