@@ -154,16 +154,17 @@ marked release, ``reconfig_ok``, ``prach_x2_f3``, ``fdd_full20``,
 ``tdd_uppts_f4``, ``prach23_both`` and ``prach_cfg_even``, stand in
 ``tb_rx_top.release``, which ``make rx-release`` and ``make regress`` run.
 
-The ``prach_cfg`` runs list their occasions by hand from the occasion rule
-of the PRACH section for the settings that each run line fixes, and a run
-fails if its line gives other settings. Every
-PRACH job pushed to the scheduler must name a listed occasion and repetition,
-and every listed repetition whose last sequence sample lies more than 10,000
-cycles before the check must have exactly one job on each of its carrier's
-four streams. The slots are checked against the model as in the other PRACH
-runs, and the PRACH registers of both carriers must read back as written, a
-format of 5 to 7 included. The stimulus refuses a case in which an FFT stage
-of a PRACH job could come near full scale.
+The ``prach_cfg`` runs list their occasions by hand from the occasion rule of
+the PRACH section for the settings that each run line fixes, and a run fails
+if its line gives other settings. Every PRACH job pushed to the scheduler
+must name a listed occasion and repetition, and every listed repetition whose
+last sequence sample lies more than 10,000 cycles before the check must have
+exactly one job on each of its carrier's four streams. The slots are checked
+against the model as in the other PRACH runs, and the PRACH registers of both
+carriers must read back as written, a format of 5 to 7 included.
+``prach_cfg_fmt7`` also sets every bit outside the fields of PRACH_CTRL and
+PRACH_SHIFT, which must read 0 and change nothing. The stimulus refuses a
+case in which an FFT stage of a PRACH job could come near full scale.
 
 At a PRACH_SHIFT of eleven shifts, and with NCO words near 0x80000000 that
 move the capture band into the down-converter's stop band, the bins stay

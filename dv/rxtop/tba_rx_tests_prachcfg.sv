@@ -156,7 +156,8 @@ class tba_rx_prachcfg_tests;
   endtask
 
   // SHADOW READ-BACK
-  // A shadow register reads back as written, a format above 4 included
+  // A shadow register reads back as written, a format above 4 included, and
+  // bits outside its fields read 0
   task read_back();
     for (int c = 0; c < 2; c++) begin
       bit [11:0] base = tba_rx_pkg::RX_REG_CAR_BASE + 12'(c) * tba_rx_pkg::RX_REG_CAR_STRIDE;
@@ -171,8 +172,8 @@ class tba_rx_prachcfg_tests;
     bit [31:0] v;
     foreach (env.tcase.regs[i]) if (env.tcase.regs[i].addr == addr) want = env.tcase.regs[i].data & mask;
     env.sw.read(addr, v);
-    if (v != want) env.error($sformatf("%s reads %h, written %h", what, v, want));
-    else $display("[prachcfg] %s reads %h as written", what, v);
+    if (v != want) env.error($sformatf("%s reads %h, its fields were written %h", what, v, want));
+    else $display("[prachcfg] %s reads %h, its fields as written", what, v);
   endtask
 
   // JOBS
