@@ -20,5 +20,6 @@ package tba_rx_env_pkg;
   `include "tba_rx_tests_comp.sv"
   `include "tba_rx_tests_bus.sv"
   `include "tba_rx_tests_regs.sv"
+  `include "tba_rx_tests_prachcfg.sv"
   `include "tba_rx_tests.sv"
 endpackage
