@@ -976,6 +976,8 @@ def pool_worst_bank(test, bank, second):
 
 
 def generate(rundir, seed, test, keys=None):
+    if UPPTS_WRITE_KEYS & set(keys or {}):
+        return generate_uppts_write(rundir, seed, test, dict(keys))
     if "frames" in (keys or {}):
         return generate_periodic(rundir, seed, test, dict(keys))
     keys = pool_worst_keys(test, dict(keys or {}))
@@ -1380,6 +1382,49 @@ def generate_periodic(rundir, seed, test, keys):
         rm.write_regs(os.path.join(rundir, "regs.txt"), sections)
         rm.write_adc(os.path.join(rundir, "adc.hex"), iq)
         rm.write_cadence(os.path.join(rundir, "cadence.txt"), [], [])
+    return stim
+
+
+# UPPTS WRITTEN ABOVE ITS LIMIT
+# uppts_write=V (uppts_write_2 for the second lock) writes V to UPPTS in
+# place of the lock's setting. The register stores values above 2 as 2, so
+# the lock's bank, and with it every expected symbol, keeps the setting given
+# by uppts (uppts_2).
+
+UPPTS_WRITE_KEYS = {"uppts_write", "uppts_write_2"}
+KEYS.update({key: int for key in UPPTS_WRITE_KEYS})
+
+
+def generate_uppts_write(rundir, seed, test, keys):
+    written = [keys.pop("uppts_write", None), keys.pop("uppts_write_2", None)]
+    stim = generate(None, seed, test, keys)
+    locks = stim.case.locks
+    if written[1] is not None and len(locks) < 2:
+        raise rm.RxError("uppts_write_2 needs a second lock")
+    regs = rm.register_map()
+    address = regs["RX_REG_UPPTS"]
+    # the first section sets up lock 0, the last one sets up lock 1
+    owners = {0: 0, len(stim.sections) - 1: len(locks) - 1}
+    sections = []
+    for index, (cycle, writes) in enumerate(stim.sections):
+        lock = owners.get(index)
+        value = written[lock] if lock is not None else None
+        if value is not None:
+            if not 0 <= value <= 3:
+                raise rm.RxError("uppts_write %d outside the 2-bit field" % value)
+            if min(value, 2) != locks[lock]["banks"][0]["uppts"]:
+                raise rm.RxError("uppts_write %d stores as %d, lock %d expects uppts %d"
+                                 % (value, min(value, 2), lock, locks[lock]["banks"][0]["uppts"]))
+            writes = [(a, value if a == address else d) for a, d in writes]
+        sections.append((cycle, writes))
+    stim.sections = sections
+    if rundir is not None:
+        os.makedirs(rundir, exist_ok=True)
+        stim.case.save(rundir)
+        write_tb(os.path.join(rundir, "tb.txt"), stim.case)
+        rm.write_regs(os.path.join(rundir, "regs.txt"), sections)
+        rm.write_adc(os.path.join(rundir, "adc.hex"), stim.iq)
+        rm.write_cadence(os.path.join(rundir, "cadence.txt"), stim.skips, stim.extras)
     return stim
 
 

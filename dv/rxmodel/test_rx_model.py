@@ -788,3 +788,35 @@ def test_prach_relock_case(tmp_path, monkeypatch):
     assert [(r["lock"], r["rep"], r["required"]) for r in reps] == [
         (0, 0, False), (0, 0, False), (1, 0, True), (1, 0, True)]
     assert case.expect_counters["prach_skip"] == 0
+
+
+# UpPTS length in Ts by CP type and symbol count, TS 36.211 table 4.2-1
+UPPTS_TS = {(0, 1): 2192, (0, 2): 4384, (1, 1): 2560, (1, 2): 5120}
+
+
+def test_uppts_windows_and_the_uppts_write(tmp_path, monkeypatch):
+    """UpPTS windows fill the end of the special subframe as long as the
+    table's UpPTS, FFT_ADV samples before each CP end, and a write of 3 to
+    UPPTS leaves the lock expecting 2 while regs.txt carries the 3."""
+    no_samples(monkeypatch)
+    stim = make(tmp_path, "tdd_win", seed=3, relock=1, tdd_pattern=0x9, uppts=1, cp_mask0=0,
+                cp_mask1=1, fft_adv0=0, fft_adv1=127, tdd_pattern_2=0xD, uppts_2=2,
+                uppts_write_2=3, cp_mask0_2=1, cp_mask1_2=0, fft_adv0_2=127, fft_adv1_2=0)
+    case = stim.case
+    for index, lock in enumerate(case.locks):
+        bank = lock["banks"][0]
+        for car in range(rm.N_CAR):
+            ext = (bank["cp_mask"][car] & 1)
+            cp = 512 if ext else 144
+            count = bank["uppts"]
+            first = rm.SUBFRAME_TS - UPPTS_TS[(ext, count)]
+            want = [first + k * (cp + rm.NFFT) + cp - bank["fft_adv"][car] for k in range(count)]
+            got = [s["win_start"] for s in case.symbols
+                   if (s["lock"], s["car"], s["subframe"]) == (index, car, 0)]
+            assert got == want
+    setup, relock = stim.sections
+    assert (0x044, 1) in setup[1] and (0x044, 3) in relock[1] and (0x044, 2) not in relock[1]
+    assert case.locks[1]["banks"][0]["uppts"] == 2
+    assert "044 00000003" in (tmp_path / "regs.txt").read_text()
+    with pytest.raises(rm.RxError):
+        make(tmp_path, "tdd_win", seed=3, relock=1, uppts_2=1, uppts_write_2=3)
