@@ -17,5 +17,6 @@ package tba_rx_env_pkg;
   `include "tba_rx_tests_ring.sv"
   `include "tba_rx_tests_meter.sv"
   `include "tba_rx_tests_rel.sv"
+  `include "tba_rx_tests_win.sv"
   `include "tba_rx_tests.sv"
 endpackage

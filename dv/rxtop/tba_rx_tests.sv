@@ -178,6 +178,7 @@ class tba_rx_tests;
     tba_rx_ring_tests::hook(env, name, s0);
     tba_rx_meter_tests::hook(env, name, s0);
     tba_rx_rel_tests::hook(env, name, s0);
+    tba_rx_win_tests::hook(env, name, s0);
     watchdog_at = env.tcase.run_cycles + 400_000;
     env.start();
     fork
