@@ -132,6 +132,15 @@ tdd_uppts_f4         four frames of TDD configuration 0 with two UpPTS symbols a
 prach23_both         four frames with format 2 in the even subframes of carrier 0 and
                      format 3 in subframes 0, 3 and 6 of carrier 1, whose occasion in
                      subframe 1 is skipped in every frame (release)
+tdd_win_u12,         special subframe 0 and uplink subframe 1 in two locks joined by a
+tdd_win_u21          relock, UPPTS 1 then 2 or 2 then 1, each carrier with normal CP in
+                     one lock and extended CP in the other, FFT_ADV 0 and 127
+tdd_win_u03          the same with UPPTS 0, then a write of 3 (stored as 2) and pattern
+                     code 3 (uplink) in subframe 1
+win_sf1              special subframe 1 after a downlink subframe 0, one UpPTS symbol,
+                     extended CP at FFT_ADV 127 and normal CP at FFT_ADV 0
+win_adv_0_127,       every symbol of a normal and an extended CP subframe on both
+win_adv_127_0        carriers, FFT_ADV 0 on one carrier and 127 on the other
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
@@ -141,6 +150,20 @@ counts. The runs
 marked release, ``reconfig_ok``, ``prach_x2_f3``, ``fdd_full20``,
 ``tdd_uppts_f4`` and ``prach23_both``, stand in ``tb_rx_top.release``, which
 ``make rx-release`` and ``make regress`` run.
+
+The window runs take every expected symbol from the frame structure of the
+interface specification: the last UPPTS symbols of a special subframe, each
+window FFT_ADV samples before the end of its CP. A generator self-test
+checks these UpPTS windows against the UpPTS lengths of TS 36.211 table
+4.2-1 (2,192 and 4,384 Ts with normal CP, 2,560 and 5,120 Ts with extended
+CP). A slot of any other symbol fails a run, as does a missing one, and a
+window one sample early or late fails the bin check. The runs also read
+UPPTS and TDD_PATTERN back after each write. Every special subframe
+configuration of the table has one or two UpPTS symbols, so UPPTS 1 and 2
+under both CP types stand for all of them. The additional UpPTS symbols of
+later releases cannot be set. The last window of a frame, which ends on the
+frame's last sample at FFT_ADV 0, needs a frame-long run and is reached only
+by ``pool_worst``, with normal CP.
 
 The ``prach_tail`` runs read the job starts at the scheduler's FFT port
 through a monitor bound into ``tba_rxsched``, and take the window and capture
