@@ -141,6 +141,9 @@ win_sf1              special subframe 1 after a downlink subframe 0, one UpPTS s
                      extended CP at FFT_ADV 127 and normal CP at FFT_ADV 0
 win_adv_0_127,       every symbol of a normal and an extended CP subframe on both
 win_adv_127_0        carriers, FFT_ADV 0 on one carrier and 127 on the other
+win_frame_end        subframes 9 and 0 across a commit that raises FFT_ADV from 0 to
+                     127, each carrier with extended CP on one side of the frame start
+                     and normal CP on the other (release)
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
@@ -148,8 +151,8 @@ to 7 million cycles), so the landing list runs the first two in the team's
 simulator alone and ``pool_worst`` in Verilator alone, where its cover bin
 counts. The runs
 marked release, ``reconfig_ok``, ``prach_x2_f3``, ``fdd_full20``,
-``tdd_uppts_f4`` and ``prach23_both``, stand in ``tb_rx_top.release``, which
-``make rx-release`` and ``make regress`` run.
+``tdd_uppts_f4``, ``prach23_both`` and ``win_frame_end``, stand in
+``tb_rx_top.release``, which ``make rx-release`` and ``make regress`` run.
 
 The window runs take every expected symbol from the frame structure of the
 interface specification: the last UPPTS symbols of a special subframe, each
@@ -161,9 +164,10 @@ window one sample early or late fails the bin check. The runs also read
 UPPTS and TDD_PATTERN back after each write. Every special subframe
 configuration of the table has one or two UpPTS symbols, so UPPTS 1 and 2
 under both CP types stand for all of them. The additional UpPTS symbols of
-later releases cannot be set. The last window of a frame, which ends on the
-frame's last sample at FFT_ADV 0, needs a frame-long run and is reached only
-by ``pool_worst``, with normal CP.
+later releases cannot be set. The last window of a frame ends on the
+frame's last sample at FFT_ADV 0, and ``win_frame_end`` checks it with both
+CP types beside the first windows of the next frame at FFT_ADV 127. It takes
+a frame, so it stands in the release list.
 
 The ``prach_tail`` runs read the job starts at the scheduler's FFT port
 through a monitor bound into ``tba_rxsched``, and take the window and capture
