@@ -5,7 +5,7 @@ class tba_rx_win_tests;
   int        n_checked;
 
   function new(tba_rx_env env, string name);
-    this.env = env;
+    this.env  = env;
     this.name = name;
   endfunction
 
@@ -44,12 +44,12 @@ class tba_rx_win_tests;
   endtask
 
   task wait_effect(tba_rx_reg_write w, inout int from);
-    while (1) begin
-      for (; from < env.model.wr_at.size(); from++)
-        if (env.model.wr_addr[from] == w.addr && env.model.wr_data[from] == w.data && env.model.wr_at[from] >= w.at) begin
-          from++;
-          return;
-        end
+    forever begin
+      while (from < env.model.wr_at.size()) begin
+        bit hit = env.model.wr_addr[from] == w.addr && env.model.wr_data[from] == w.data && env.model.wr_at[from] >= w.at;
+        from += 1;
+        if (hit) return;
+      end
       if (env.now() >= env.tcase.run_cycles - 1000) begin
         env.error($sformatf("write %h = %h of cycle %0d never took effect", w.addr, w.data, w.at));
         from = -1;
@@ -64,8 +64,8 @@ class tba_rx_win_tests;
     env.sw.read(w.addr, v);
     n_checked++;
     if (v != stored(w.addr, w.data))
-      env.error($sformatf("register %h reads %h after a write of %h, expected %h", w.addr, v, w.data,
-                          stored(w.addr, w.data)));
+      env.error($sformatf(
+                "register %h reads %h, expected %h after a write of %h", w.addr, v, stored(w.addr, w.data), w.data));
     else $display("[win] cycle %0d: register %h reads %h after a write of %h", env.now(), w.addr, v, w.data);
   endtask
 endclass
