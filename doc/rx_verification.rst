@@ -161,7 +161,9 @@ checks these UpPTS windows against the UpPTS lengths of TS 36.211 table
 4.2-1 (2,192 and 4,384 Ts with normal CP, 2,560 and 5,120 Ts with extended
 CP). A slot of any other symbol fails a run, as does a missing one, and a
 window one sample early or late fails the bin check. The runs also read
-UPPTS and TDD_PATTERN back after each write. Every special subframe
+UPPTS and TDD_PATTERN back after each write, and a second self-test fails
+if the run lists stop covering every UPPTS value under both CP types or
+every symbol at FFT_ADV 0 and 127. Every special subframe
 configuration of the table has one or two UpPTS symbols, so UPPTS 1 and 2
 under both CP types stand for all of them. The additional UpPTS symbols of
 later releases cannot be set. The last window of a frame ends on the
