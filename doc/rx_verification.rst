@@ -191,6 +191,18 @@ ring_cons            CONS written as SLOTS: the ring never reads full and PROD w
                      over unread slots, each read as it is published
 ring_size_slot,      strides that exactly fit 100 uncompressed and 25 compressed RBs,
 ring_size_block      beside a slot stride or a block stride 64 bytes short
+tdd_win_u12,         special subframe 0 and uplink subframe 1 in two locks joined by a
+tdd_win_u21          relock, UPPTS 1 then 2 or 2 then 1, each carrier with normal CP in
+                     one lock and extended CP in the other, FFT_ADV 0 and 127
+tdd_win_u03          the same with UPPTS 0, then a write of 3 (stored as 2) and pattern
+                     code 3 (uplink) in subframe 1
+win_sf1              special subframe 1 after a downlink subframe 0, one UpPTS symbol,
+                     extended CP at FFT_ADV 127 and normal CP at FFT_ADV 0
+win_adv_0_127,       every symbol of a normal and an extended CP subframe on both
+win_adv_127_0        carriers, FFT_ADV 0 on one carrier and 127 on the other
+win_frame_end        subframes 9 and 0 across a commit that raises FFT_ADV from 0 to
+                     127, each carrier with extended CP on one side of the frame start
+                     and normal CP on the other (release)
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
@@ -200,6 +212,25 @@ counts. The runs
 marked release, ``reconfig_ok``, ``prach_x2_f3``, ``fdd_full20``,
 ``tdd_uppts_f4``, ``prach23_both`` and ``prach_cfg_even``, stand in
 ``tb_rx_top.release``, which ``make rx-release`` and ``make regress`` run.
+``tdd_uppts_f4``, ``prach23_both`` and ``win_frame_end``, stand in
+``tb_rx_top.release``, which ``make rx-release`` and ``make regress`` run.
+
+The window runs take every expected symbol from the frame structure of the
+interface specification: the last UPPTS symbols of a special subframe, each
+window FFT_ADV samples before the end of its CP. A generator self-test
+checks these UpPTS windows against the UpPTS lengths of TS 36.211 table
+4.2-1 (2,192 and 4,384 Ts with normal CP, 2,560 and 5,120 Ts with extended
+CP). A slot of any other symbol fails a run, as does a missing one, and a
+window one sample early or late fails the bin check. The runs also read
+UPPTS and TDD_PATTERN back after each write, and a second self-test fails
+if the run lists stop covering every UPPTS value under both CP types or
+every symbol at FFT_ADV 0 and 127. Every special subframe
+configuration of the table has one or two UpPTS symbols, so UPPTS 1 and 2
+under both CP types stand for all of them. The additional UpPTS symbols of
+later releases cannot be set. The last window of a frame ends on the
+frame's last sample at FFT_ADV 0, and ``win_frame_end`` checks it with both
+CP types beside the first windows of the next frame at FFT_ADV 127. It takes
+a frame, so it stands in the release list.
 
 The ``prach_cfg`` runs list their occasions by hand from the occasion rule of
 the PRACH section for the settings that each run line fixes, and a run fails
