@@ -123,6 +123,18 @@ reason.
      - The specification says a DDC saturation leaves a slot's saturated
        bit clear. No run can show this, since a stream sample beyond 16 bits
        also takes the FFT's input out of range, so the rule is unchecked.
+   * - PRACH 60 dB rule out of reach at some settings
+     - The accuracy notes ask every PRACH repetition to reach 60 dB, but the
+       capture and output roundings set a floor that no setting can lift.
+       With the largest PRACH_SHIFT (0x7FF) the bins reached 38.9 to
+       40.1 dB, and with a PRACH NCO word that puts the capture band in the
+       DDC's stop band (0x80000000, 0x7FFFFFFF) 6.4 to 16.9 dB, each bin
+       still inside its error bound. PRACH_SHIFT 0 reaches 60 dB only with
+       the preamble 20 dB above the data (53.0 dB at the usual level). These
+       settings have no passing run, and the PRACH edge runs
+       (``prach_cfg_*``) keep to settings that reach the target. The run of
+       the largest NCO word (0xFFFFFFFF) cannot tell it from word 0 by its
+       bins.
    * - Receive accuracy margin of PRACH
      - The PRACH bins reach 62.9 to 69.6 dB against the 60 dB target over
        the CI runs. Nothing in the PRACH path adds gain, so the 16-bit
@@ -188,6 +200,22 @@ reason.
        The frame-periodic release runs send the same samples in every frame,
        so a fault that only shows when the data or the NCO phase at a frame
        start change would pass them (the other runs draw both).
+   * - Receive model's commit in the 16 cycles before a frame start
+     - The specification lets a request or a shadow write made in the last
+       16 cycles before a frame start take effect at that frame or at the
+       next commit. The receive testbench's model always takes it at that
+       frame, and the design at the next commit, so a run that wrote in
+       that window would fail. No run writes there, and ``regmap_commit``
+       checks the design on either side of the window.
+   * - Receive runs not yet written
+     - A change of UPPTS or the TDD pattern at a commit is not run (the
+       ``tdd_win_*`` runs step by relocks, since a commit needs a frame per
+       step). The even-frames-only rule is run from an even frame to an odd
+       one only (``prach_cfg_even``, release list). Bus error checks read the
+       ring registers hundreds of cycles after the error, so the cycle in
+       which ERROR is entered is not checked at the top level, and the data
+       of an errored burst is not read back. Wrap of PROD at 1,024 slots
+       runs only in ``tb_rxdma``.
    * - Receive behaviour the specification leaves open
      - The specification gives no bound on how soon a stopping ring reads
        STOPPED after its last header response, where a meter's power window
