@@ -32,12 +32,14 @@ def test_formats_above_four_give_no_occasion(fmt):
 
 
 def test_format_four_needs_two_uppts_symbols():
-    pattern = sum(t << (2 * sf) for sf, t in enumerate((0, 1, 2, 3, 2, 0, 1, 2, 2, 2)))
+    pattern = sum(t << (2 * sf) for sf, t in enumerate((1, 3, 0, 2, 2, 0, 1, 2, 2, 2)))
+    assert pattern == 0xA928D
     keys = dict(BASE, tdd_pattern=pattern, uppts=1, prach_format0=4, prach_mask0=0x3FF,
-                prach_format1=0, prach_mask1=0x3FF, prach_occasions=3)
+                prach_format1=0, prach_mask1=0x3FF)
     stim = rs.generate(None, 208, "prach_cfg_f4up1", keys)
-    assert {o[0] for o in occasions(stim)} == {1}
-    assert [o[2] for o in occasions(stim)] == [2, 3, 4]
+    assert occasions(stim) == [(1, 0, 1)]
+    assert [r["required"] for r in stim.case.data["prach"]] == [True]
+    assert stim.case.data["run_cycles"] < 1100000
 
 
 def test_loud_capture_without_shifts_is_refused():

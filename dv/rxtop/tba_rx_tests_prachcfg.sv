@@ -63,7 +63,7 @@ class tba_rx_prachcfg_tests;
   // only required once their jobs are due.
   function bit make_plan();
     bit ok = 1;
-    int u_subframes[6] = '{2, 3, 4, 7, 8, 9};
+    int u_subframes[6] = '{1, 3, 4, 7, 8, 9};
     if (name != "prach_cfg_caroff") ok &= need("en0", 1) && need("en1", 1);
     case (name)
       // enable bit clear, every other setting would give an occasion in every subframe
@@ -108,9 +108,10 @@ class tba_rx_prachcfg_tests;
         add(1, 0, 9, 0);
       end
       // UpPTS of one symbol: no format 4 occasion, and formats 0 to 3 only in U
-      // subframes (pattern value 3 counts as U)
+      // subframes (pattern value 3 counts as U). The S subframe comes first and
+      // the value 3 subframe second, so that both are due within a short run.
       "prach_cfg_f4up1": begin
-        ok &= need("tdd_pattern", 'hA92E4) && need("uppts", 1);
+        ok &= need("tdd_pattern", 'hA928D) && need("uppts", 1);
         ok &= need("prach_format0", 4) && need("prach_mask0", 'h3FF);
         ok &= need("prach_format1", 0) && need("prach_mask1", 'h3FF);
         foreach (u_subframes[k]) add(1, 0, u_subframes[k], 0);
