@@ -42,6 +42,16 @@ def test_format_four_needs_two_uppts_symbols():
     assert stim.case.data["run_cycles"] < 1100000
 
 
+def test_even_frame_then_odd_frame():
+    keys = dict(BASE, sfn_init=1022, n_rb0=6, n_rb1=6, prach_format0=0, prach_mask0=0x3FF,
+                prach_even0=1, prach_format1=0, prach_mask1=1, prach_occasions=2)
+    stim = rs.generate(None, 211, "prach_cfg_even_odd", keys)
+    sfn_of = {o["frame"]: o["sfn"] for o in stim.case.data["prach_occasions"]}
+    assert sfn_of == {0: 1022, 1: 1023}
+    assert occasions(stim) == sorted([(0, 0, sf) for sf in range(10)] + [(1, 0, 0), (1, 1, 0)])
+    assert all(r["required"] for r in stim.case.data["prach"])
+
+
 def test_loud_capture_without_shifts_is_refused():
     keys = dict(BASE, n_rb0=6, prach_level=20.0, prach_format0=0, prach_mask0=1, prach_shift0=0,
                 prach_format1=6, prach_mask1=0x3FF, gain=0x1000)

@@ -137,6 +137,15 @@ class tba_rx_prachcfg_tests;
           add(1, 1, sf, 0);
         end
       end
+      // even frames only from SFN 1022 to 1023, carrier 1 in subframe 0 of both
+      "prach_cfg_even_odd": begin
+        ok &= need("sfn_init", 1022) && need("tdd_pattern", 'hAAAAA);
+        ok &= need("prach_format0", 0) && need("prach_mask0", 'h3FF) && need("prach_even0", 1);
+        ok &= need("prach_format1", 0) && need("prach_mask1", 1) && need("prach_even1", 0);
+        for (int sf = 0; sf < 10; sf++) add(0, 0, sf, 0);
+        add(1, 0, 0, 0);
+        add(1, 1, 0, 0);
+      end
       default: begin
         env.error($sformatf("%s: no occasion list for this run", name));
         ok = 0;
