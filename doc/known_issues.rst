@@ -210,11 +210,10 @@ reason.
    * - Receive runs not yet written
      - A change of UPPTS or the TDD pattern at a commit is not run (the
        ``tdd_win_*`` runs step by relocks, since a commit needs a frame per
-       step). The even-frames-only rule is run from an even frame to an odd
-       one only (``prach_cfg_even``, release list). Bus error checks read the
-       ring registers hundreds of cycles after the error, so the cycle in
-       which ERROR is entered is not checked at the top level, and the data
-       of an errored burst is not read back. Wrap of PROD at 1,024 slots
+       step). Bus error checks read the ring registers hundreds of cycles
+       after the error, so the cycle in which ERROR is entered is not
+       checked at the top level, and the data of an errored burst is not
+       read back. Wrap of PROD at 1,024 slots
        runs only in ``tb_rxdma``.
    * - Receive behaviour the specification leaves open
      - The specification gives no bound on how soon a stopping ring reads

@@ -129,6 +129,8 @@ prach_cfg_f4ecp      format 4 in the S subframes of a carrier with extended CP t
                      of one with normal CP
 prach_cfg_even       even frames only on carrier 0 from SFN 1023 to SFN 0, every
                      subframe on carrier 1 (release, a frame and a subframe)
+prach_cfg_even_odd   even frames only on carrier 0 from SFN 1022 to SFN 1023, subframe
+                     0 of both frames on carrier 1 (release, a frame and a subframe)
 ring_stop            ring 0 stopped just after a slot's first data burst: STOPPING until
                      the slot is published, then STOPPED and no write. Placement writes
                      ignored while running, SLOTS stored as 2 and 1,024 at the limits,
@@ -210,10 +212,9 @@ to 7 million cycles), so the landing list runs the first two in the team's
 simulator alone and ``pool_worst`` in Verilator alone, where its cover bin
 counts. The runs
 marked release, ``reconfig_ok``, ``prach_x2_f3``, ``fdd_full20``,
-``tdd_uppts_f4``, ``prach23_both`` and ``prach_cfg_even``, stand in
-``tb_rx_top.release``, which ``make rx-release`` and ``make regress`` run.
-``tdd_uppts_f4``, ``prach23_both`` and ``win_frame_end``, stand in
-``tb_rx_top.release``, which ``make rx-release`` and ``make regress`` run.
+``tdd_uppts_f4``, ``prach23_both``, ``prach_cfg_even``, ``prach_cfg_even_odd``
+and ``win_frame_end``, stand in ``tb_rx_top.release``, which
+``make rx-release`` and ``make regress`` run.
 
 The window runs take every expected symbol from the frame structure of the
 interface specification: the last UPPTS symbols of a special subframe, each
