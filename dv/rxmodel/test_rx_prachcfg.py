@@ -32,12 +32,24 @@ def test_formats_above_four_give_no_occasion(fmt):
 
 
 def test_format_four_needs_two_uppts_symbols():
-    pattern = sum(t << (2 * sf) for sf, t in enumerate((0, 1, 2, 3, 2, 0, 1, 2, 2, 2)))
+    pattern = sum(t << (2 * sf) for sf, t in enumerate((1, 3, 0, 2, 2, 0, 1, 2, 2, 2)))
+    assert pattern == 0xA928D
     keys = dict(BASE, tdd_pattern=pattern, uppts=1, prach_format0=4, prach_mask0=0x3FF,
-                prach_format1=0, prach_mask1=0x3FF, prach_occasions=3)
+                prach_format1=0, prach_mask1=0x3FF)
     stim = rs.generate(None, 208, "prach_cfg_f4up1", keys)
-    assert {o[0] for o in occasions(stim)} == {1}
-    assert [o[2] for o in occasions(stim)] == [2, 3, 4]
+    assert occasions(stim) == [(1, 0, 1)]
+    assert [r["required"] for r in stim.case.data["prach"]] == [True]
+    assert stim.case.data["run_cycles"] < 1100000
+
+
+def test_even_frame_then_odd_frame():
+    keys = dict(BASE, sfn_init=1022, n_rb0=6, n_rb1=6, prach_format0=0, prach_mask0=0x3FF,
+                prach_even0=1, prach_format1=0, prach_mask1=1, prach_occasions=2)
+    stim = rs.generate(None, 211, "prach_cfg_even_odd", keys)
+    sfn_of = {o["frame"]: o["sfn"] for o in stim.case.data["prach_occasions"]}
+    assert sfn_of == {0: 1022, 1: 1023}
+    assert occasions(stim) == sorted([(0, 0, sf) for sf in range(10)] + [(1, 0, 0), (1, 1, 0)])
+    assert all(r["required"] for r in stim.case.data["prach"])
 
 
 def test_loud_capture_without_shifts_is_refused():
