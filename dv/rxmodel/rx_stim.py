@@ -1032,6 +1032,8 @@ def prach_cfg_guard(test, case, iq, skips):
 def generate(rundir, seed, test, keys=None):
     if UPPTS_WRITE_KEYS & set(keys or {}):
         return generate_uppts_write(rundir, seed, test, dict(keys))
+    if "commit_sf" in (keys or {}):
+        return generate_commit_sf(rundir, seed, test, dict(keys))
     if "frames" in (keys or {}):
         return generate_periodic(rundir, seed, test, dict(keys))
     keys = pool_worst_keys(test, dict(keys or {}))
@@ -1483,6 +1485,37 @@ def generate_uppts_write(rundir, seed, test, keys):
         stim.case.save(rundir)
         write_tb(os.path.join(rundir, "tb.txt"), stim.case)
         rm.write_regs(os.path.join(rundir, "regs.txt"), sections)
+        rm.write_adc(os.path.join(rundir, "adc.hex"), stim.iq)
+        rm.write_cadence(os.path.join(rundir, "cadence.txt"), stim.skips, stim.extras)
+    return stim
+
+
+# COMMIT WRITTEN EARLIER IN THE FRAME
+# commit_sf=K writes the frame 1 settings and the commit request at the start
+# of subframe K of frame 0 in place of subframe 9. The shadow then holds the
+# new settings over the last 10 - K subframes of frame 0, which must still
+# follow the frame 0 bank.
+
+KEYS["commit_sf"] = int
+
+
+def generate_commit_sf(rundir, seed, test, keys):
+    subframe = keys.pop("commit_sf")
+    if not keys.get("commit"):
+        raise rm.RxError("commit_sf needs commit=1")
+    if not 1 <= subframe <= 9:
+        raise rm.RxError("commit_sf %d outside 1..9" % subframe)
+    stim = generate(None, seed, test, keys)
+    lock = stim.case.locks[0]
+    at = lock["s0"] + subframe * rm.SUBFRAME_TS * rm.CYC_PER_TS
+    if len(stim.sections) != 2 or stim.sections[1][0] is None:
+        raise rm.RxError("commit_sf needs one commit section after the setup")
+    stim.sections = [stim.sections[0], (at, stim.sections[1][1])]
+    if rundir is not None:
+        os.makedirs(rundir, exist_ok=True)
+        stim.case.save(rundir)
+        write_tb(os.path.join(rundir, "tb.txt"), stim.case)
+        rm.write_regs(os.path.join(rundir, "regs.txt"), stim.sections)
         rm.write_adc(os.path.join(rundir, "adc.hex"), stim.iq)
         rm.write_cadence(os.path.join(rundir, "cadence.txt"), stim.skips, stim.extras)
     return stim
