@@ -22,5 +22,6 @@ package tba_rx_env_pkg;
   `include "tba_rx_tests_regs.sv"
   `include "tba_rx_tests_prachcfg.sv"
   `include "tba_rx_tests_win.sv"
+  `include "tba_rx_tests_commit.sv"
   `include "tba_rx_tests.sv"
 endpackage

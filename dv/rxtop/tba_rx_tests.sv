@@ -183,6 +183,7 @@ class tba_rx_tests;
     tba_rx_regs_tests::hook(env, name, s0);
     tba_rx_prachcfg_tests::hook(env, name, s0);
     tba_rx_win_tests::hook(env, name, s0);
+    tba_rx_commit_tests::hook(env, name, s0);
     watchdog_at = env.tcase.run_cycles + 400_000;
     env.start();
     fork
