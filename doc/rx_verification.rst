@@ -203,6 +203,9 @@ win_adv_127_0        carriers, FFT_ADV 0 on one carrier and 127 on the other
 win_frame_end        subframes 9 and 0 across a commit that raises FFT_ADV from 0 to
                      127, each carrier with extended CP on one side of the frame start
                      and normal CP on the other (release)
+commit_u12,          TDD pattern, UPPTS (1 to 2, 2 to 0) and the CP type of every
+commit_u20           subframe of both carriers changed at a commit written in subframe
+                     7, with S subframes on both sides of the frame start (release)
 ===================  ==================================================================
 
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
@@ -231,6 +234,21 @@ later releases cannot be set. The last window of a frame ends on the
 frame's last sample at FFT_ADV 0, and ``win_frame_end`` checks it with both
 CP types beside the first windows of the next frame at FFT_ADV 127. It takes
 a frame, so it stands in the release list.
+
+The ``commit`` runs check that the frame structure follows the bank of each
+frame and nothing else. The new TDD pattern, UPPTS and CP masks are written
+with the commit request at the start of subframe 7, so the shadow holds them
+over the last three subframes of the old frame. Every symbol of frame 0 and
+the first subframes of frame 1 is compared with the model. The patterns
+differ in every subframe from 7 to 1 and each CP mask is inverted, so a
+setting taken one frame early or late, or leaking from the shadow, adds or
+removes symbols or flips the CP bit of a header. In ``commit_u12`` subframe
+0 of the new frame is uplink, so the first window opens within the frame's
+first symbol, and subframe 1 is special with UPPTS 2. In ``commit_u20``
+subframe 0, uplink under the old pattern, becomes special with UPPTS 0, so
+frame 1 receives nothing until subframe 1. The runs also read STATUS, CTRL,
+IRQ_STATUS and the changed shadows before and after the frame start that
+serves the request. They take a frame, so they stand in the release list.
 
 The ``prach_cfg`` runs list their occasions by hand from the occasion rule of
 the PRACH section for the settings that each run line fixes, and a run fails
