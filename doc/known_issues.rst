@@ -208,9 +208,7 @@ reason.
        that window would fail. No run writes there, and ``regmap_commit``
        checks the design on either side of the window.
    * - Receive runs not yet written
-     - A change of UPPTS or the TDD pattern at a commit is not run (the
-       ``tdd_win_*`` runs step by relocks, since a commit needs a frame per
-       step). The even-frames-only rule is run from an even frame to an odd
+     - The even-frames-only rule is run from an even frame to an odd
        one only (``prach_cfg_even``, release list). Bus error checks read the
        ring registers hundreds of cycles after the error, so the cycle in
        which ERROR is entered is not checked at the top level, and the data
