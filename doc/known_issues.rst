@@ -208,12 +208,11 @@ reason.
        that window would fail. No run writes there, and ``regmap_commit``
        checks the design on either side of the window.
    * - Receive runs not yet written
-     - A change of UPPTS or the TDD pattern at a commit is not run (the
-       ``tdd_win_*`` runs step by relocks, since a commit needs a frame per
-       step). Bus error checks read the ring registers hundreds of cycles
-       after the error, so the cycle in which ERROR is entered is not
-       checked at the top level, and the data of an errored burst is not
-       read back. Wrap of PROD at 1,024 slots
+     - UPPTS is changed at a commit only from 1 to 2 and from 2 to 0
+       (``commit_u12``, ``commit_u20``, release list). Bus error checks read
+       the ring registers hundreds of cycles after the error, so the cycle in
+       which ERROR is entered is not checked at the top level, and the data
+       of an errored burst is not read back. Wrap of PROD at 1,024 slots
        runs only in ``tb_rxdma``.
    * - Receive behaviour the specification leaves open
      - The specification gives no bound on how soon a stopping ring reads
