@@ -213,11 +213,11 @@ commit_u20           subframe of both carriers changed at a commit written in su
 ``reconfig_small``, ``prach_x2`` and ``pool_worst`` take a frame or more (5
 to 7 million cycles), so the landing list runs the first two in the team's
 simulator alone and ``pool_worst`` in Verilator alone, where its cover bin
-counts. The runs
-marked release, ``reconfig_ok``, ``prach_x2_f3``, ``fdd_full20``,
-``tdd_uppts_f4``, ``prach23_both``, ``prach_cfg_even``, ``prach_cfg_even_odd``
-and ``win_frame_end``, stand in ``tb_rx_top.release``, which
-``make rx-release`` and ``make regress`` run.
+counts. The runs marked release, ``reconfig_ok``, ``prach_x2_f3``,
+``fdd_full20``, ``tdd_uppts_f4``, ``prach23_both``, ``prach_cfg_even``,
+``prach_cfg_even_odd``, ``win_frame_end``, ``commit_u12`` and
+``commit_u20``, stand in ``tb_rx_top.release``, which ``make rx-release``
+and ``make regress`` run.
 
 The window runs take every expected symbol from the frame structure of the
 interface specification: the last UPPTS symbols of a special subframe, each
