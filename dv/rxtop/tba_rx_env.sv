@@ -50,6 +50,20 @@ class tba_rx_env;
     $error("[env] cycle %0d: %s", now(), msg);
   endfunction
 
+  // A run line setting that a test relies on, as +key=want
+  function bit need(string run, string key, int want);
+    int v;
+    if (!$value$plusargs({key, "=%d"}, v)) begin
+      error($sformatf("%s needs +%s=%0d", run, key, want));
+      return 0;
+    end
+    if (v != want) begin
+      error($sformatf("%s needs +%s=%0d, the run line gives %0d", run, key, want, v));
+      return 0;
+    end
+    return 1;
+  endfunction
+
   function longint now();
     return (t0 < 0) ? -1 : ctl.cycle - t0;
   endfunction

@@ -15,6 +15,7 @@ package tba_rx_env_pkg;
   `include "tba_rx_tests_pool.sv"
   `include "tba_rx_tests_tail.sv"
   `include "tba_rx_tests_ring.sv"
+  `include "tba_rx_adc_samples.sv"
   `include "tba_rx_tests_meter.sv"
   `include "tba_rx_tests_rel.sv"
   `include "tba_rx_tests_comp.sv"

@@ -2,18 +2,20 @@
 class tba_rx_comp_tests;
   localparam longint CLEAR_AFTER_S0 = 4000;  // rx_edges.py METER_CLEAR_AFTER_S0
   localparam longint READ_BEFORE_END = 30000;  // rx_edges.py METER_READ_BEFORE_END
-  localparam longint SLACK = 16;  // samples of port-to-meter latency allowed either side
+  localparam longint SLACK = tba_rx_adc_samples::SLACK;
   localparam int POWER_LOG2 = 10;  // METER_CTRL reset value
   localparam longint CLIP_LEVEL = 32767;  // CLIP_LEVEL reset value
   localparam longint unsigned PEAK_MOST = 64'd2147483648;  // I = Q = -32768
 
-  tba_rx_env env;
-  string     name;
-  longint    s0;
-  int        n_full_power;
+  tba_rx_env         env;
+  tba_rx_adc_samples samples;
+  string             name;
+  longint            s0;
+  int                n_full_power;
 
   function new(tba_rx_env env, string name, longint s0);
     this.env = env;
+    this.samples = new(env);
     this.name = name;
     this.s0 = s0;
   endfunction
@@ -32,27 +34,6 @@ class tba_rx_comp_tests;
     return tba_rx_pkg::RX_REG_METER_BASE + 12'(16 * a) + offset;
   endfunction
 
-  function longint line_at(longint c);
-    return (c - env.tcase.adc_first) / 4;
-  endfunction
-
-  function longint part(longint k, int a, bit q);
-    bit [127:0] w;
-    if (k < 0 || k >= env.tcase.adc.size() || env.tcase.skip.exists(int'(k))) return 0;
-    w = env.tcase.adc[k];
-    return q ? longint'($signed(w[32*a+16+:16])) : longint'($signed(w[32*a+:16]));
-  endfunction
-
-  function longint unsigned mag2(longint k, int a);
-    return longint'(part(k, a, 0) * part(k, a, 0) + part(k, a, 1) * part(k, a, 1));
-  endfunction
-
-  function bit clips(longint k, int a);
-    longint i = part(k, a, 0);
-    longint q = part(k, a, 1);
-    return (i < 0 ? -i : i) >= CLIP_LEVEL || (q < 0 ? -q : q) >= CLIP_LEVEL;
-  endfunction
-
   // CLIPPED STRETCH
   // Middle of the lines of an antenna whose samples reach the clip level,
   // -1 when none does
@@ -60,7 +41,7 @@ class tba_rx_comp_tests;
     longint first = -1;
     longint last = -1;
     for (longint k = 0; k < env.tcase.adc.size(); k++)
-      if (clips(k, a)) begin
+      if (samples.clips(k, a, CLIP_LEVEL)) begin
         if (first < 0) first = k;
         last = k;
       end
@@ -123,22 +104,12 @@ class tba_rx_comp_tests;
 
   function void check_peak_clip(int a, longint clear_at, longint peak_at, bit [31:0] peak, longint clip_at,
                                 bit [31:0] clip);
-    longint unsigned peak_lo = 0;
-    longint unsigned peak_hi = 0;
-    int clip_lo = 0;
-    int clip_hi = 0;
-    for (longint k = line_at(clear_at) - SLACK; k <= line_at(peak_at) + SLACK; k++) begin
-      bit inner = k >= line_at(clear_at) + SLACK && k <= line_at(peak_at) - SLACK;
-      if (mag2(k, a) > peak_hi) peak_hi = mag2(k, a);
-      if (inner && mag2(k, a) > peak_lo) peak_lo = mag2(k, a);
-    end
-    for (longint k = line_at(clear_at) - SLACK; k <= line_at(clip_at) + SLACK; k++) begin
-      bit inner = k >= line_at(clear_at) + SLACK && k <= line_at(clip_at) - SLACK;
-      if (clips(k, a)) begin
-        clip_hi++;
-        if (inner) clip_lo++;
-      end
-    end
+    longint unsigned peak_lo;
+    longint unsigned peak_hi;
+    int clip_lo;
+    int clip_hi;
+    samples.peak_bounds(a, clear_at, peak_at, peak_lo, peak_hi);
+    samples.clip_bounds(a, clear_at, clip_at, CLIP_LEVEL, clip_lo, clip_hi);
     if (peak < peak_lo || peak > peak_hi)
       env.error($sformatf("antenna %0d peak %0d, the samples since the clear give %0d to %0d", a, peak, peak_lo,
                           peak_hi));
@@ -159,12 +130,7 @@ class tba_rx_comp_tests;
     bit [31:0] again;
     longint    at;
     longint unsigned power;
-    longint unsigned sum = 0;
-    longint    window = longint'(1) << POWER_LOG2;
-    longint    last;
-    longint    first;
-    int        found = -1;
-    int        n_clipped = 0;
+    int        found;
     env.sw.read(meter_reg(a, tba_pkg::METER_POWER_HI), hi);
     forever begin
       env.sw.read(meter_reg(a, tba_pkg::METER_POWER_LO), lo);
@@ -174,22 +140,13 @@ class tba_rx_comp_tests;
       hi = again;
     end
     power = {hi[15:0], lo};
-    last = line_at(at) + SLACK;
-    first = line_at(at) - window - SLACK;
-    for (longint k = first - window + 1; k <= first; k++) begin
-      sum += mag2(k, a);
-      n_clipped += clips(k, a);
-    end
-    for (longint e = first; e <= last; e++) begin
-      if (e > first) sum = sum + mag2(e, a) - mag2(e - window, a);
-      if (sum == power && found < 0) found = int'(line_at(at) - e);
-    end
+    found = samples.power_window_end(a, at, POWER_LOG2, power);
     if (found < 0)
       env.error($sformatf("antenna %0d power %0d matches no window of %0d samples ending %0d to %0d samples before the read",
-                          a, power, window, -SLACK, window + SLACK));
+                          a, power, 1 << POWER_LOG2, -SLACK, (1 << POWER_LOG2) + SLACK));
     else
       $display("[comp] antenna %0d: power %0d (HI %h), the window that ends %0d samples before the read", a, power,
                hi[15:0], found);
-    if (n_clipped > window / 8) n_full_power++;
+    if (samples.clipped_in_window(a, at, POWER_LOG2, CLIP_LEVEL) > (1 << POWER_LOG2) / 8) n_full_power++;
   endtask
 endclass

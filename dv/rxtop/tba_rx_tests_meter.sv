@@ -3,14 +3,16 @@ class tba_rx_meter_tests;
   localparam bit [31:0] CLIP_LEVEL = 32'd20000;
   localparam longint CLEAR_AT = 10000;  // after the first frame start
   localparam longint READ_AT = 60000;
-  localparam longint SLACK = 16;  // samples of port-to-meter latency allowed either side
+  localparam longint SLACK = tba_rx_adc_samples::SLACK;
 
-  tba_rx_env env;
-  string     name;
-  longint    s0;
+  tba_rx_env         env;
+  tba_rx_adc_samples samples;
+  string             name;
+  longint            s0;
 
   function new(tba_rx_env env, string name, longint s0);
     this.env = env;
+    this.samples = new(env);
     this.name = name;
     this.s0 = s0;
   endfunction
@@ -27,30 +29,6 @@ class tba_rx_meter_tests;
 
   function bit [11:0] meter_reg(int a, bit [11:0] offset);
     return tba_rx_pkg::RX_REG_METER_BASE + 12'(16 * a) + offset;
-  endfunction
-
-  // ADC line taken in case cycle c, and its sample of antenna a
-  function longint line_at(longint c);
-    return (c - env.tcase.adc_first) / 4;
-  endfunction
-
-  function bit signed [15:0] part(longint k, int a, bit q);
-    bit [127:0] w;
-    if (k < 0 || k >= env.tcase.adc.size() || env.tcase.skip.exists(int'(k))) return '0;
-    w = env.tcase.adc[k];
-    return q ? w[32*a+16+:16] : w[32*a+:16];
-  endfunction
-
-  function longint unsigned mag2(longint k, int a);
-    longint i = part(k, a, 0);
-    longint q = part(k, a, 1);
-    return longint'(i * i + q * q);
-  endfunction
-
-  function bit clips(longint k, int a);
-    longint i = part(k, a, 0);
-    longint q = part(k, a, 1);
-    return (i < 0 ? -i : i) >= longint'(CLIP_LEVEL) || (q < 0 ? -q : q) >= longint'(CLIP_LEVEL);
   endfunction
 
   // PEAK, CLIP COUNT AND POWER OF EVERY ANTENNA
@@ -107,22 +85,12 @@ class tba_rx_meter_tests;
 
   function void check_peak_clip(int a, longint clear_at, longint peak_at, bit [31:0] peak, longint clip_at,
                                 bit [31:0] clip);
-    longint unsigned peak_lo = 0;
-    longint unsigned peak_hi = 0;
-    int clip_lo = 0;
-    int clip_hi = 0;
-    for (longint k = line_at(clear_at) - SLACK; k <= line_at(peak_at) + SLACK; k++) begin
-      bit inner = k >= line_at(clear_at) + SLACK && k <= line_at(peak_at) - SLACK;
-      if (mag2(k, a) > peak_hi) peak_hi = mag2(k, a);
-      if (inner && mag2(k, a) > peak_lo) peak_lo = mag2(k, a);
-    end
-    for (longint k = line_at(clear_at) - SLACK; k <= line_at(clip_at) + SLACK; k++) begin
-      bit inner = k >= line_at(clear_at) + SLACK && k <= line_at(clip_at) - SLACK;
-      if (clips(k, a)) begin
-        clip_hi++;
-        if (inner) clip_lo++;
-      end
-    end
+    longint unsigned peak_lo;
+    longint unsigned peak_hi;
+    int clip_lo;
+    int clip_hi;
+    samples.peak_bounds(a, clear_at, peak_at, peak_lo, peak_hi);
+    samples.clip_bounds(a, clear_at, clip_at, longint'(CLIP_LEVEL), clip_lo, clip_hi);
     if (peak < peak_lo || peak > peak_hi)
       env.error($sformatf("antenna %0d peak %0d, the samples since the clear give %0d to %0d", a, peak, peak_lo,
                           peak_hi));
@@ -139,11 +107,7 @@ class tba_rx_meter_tests;
     bit [31:0] again;
     longint    at;
     longint unsigned power;
-    longint unsigned sum = 0;
-    longint    window = longint'(1) << METER_LOG2;
-    longint    last;
-    longint    first;
-    int        found = -1;
+    int        found;
     env.sw.read(meter_reg(a, tba_pkg::METER_POWER_HI), hi);
     forever begin
       env.sw.read(meter_reg(a, tba_pkg::METER_POWER_LO), lo);
@@ -153,17 +117,10 @@ class tba_rx_meter_tests;
       hi = again;
     end
     power = {hi[15:0], lo};
-    // every window ending from one window plus SLACK before the read to SLACK after it
-    last = line_at(at) + SLACK;
-    first = line_at(at) - window - SLACK;
-    for (longint k = first - window + 1; k <= first; k++) sum += mag2(k, a);
-    for (longint e = first; e <= last; e++) begin
-      if (e > first) sum = sum + mag2(e, a) - mag2(e - window, a);
-      if (sum == power && found < 0) found = int'(line_at(at) - e);
-    end
+    found = samples.power_window_end(a, at, METER_LOG2, power);
     if (found < 0)
       env.error($sformatf("antenna %0d power %0d matches no window of %0d samples ending %0d to %0d samples before the read",
-                          a, power, window, -SLACK, window + SLACK));
+                          a, power, 1 << METER_LOG2, -SLACK, (1 << METER_LOG2) + SLACK));
     else
       $display("[meter] antenna %0d: power %0d, the window that ends %0d samples before the read", a, power, found);
   endtask

@@ -45,16 +45,7 @@ class tba_rx_prach_tests;
   // SETTINGS OF THE RUN LINE
   // Each test needs its PRACH settings fixed on the run line.
   function bit need(string key, int want);
-    int v;
-    if (!$value$plusargs({key, "=%d"}, v)) begin
-      env.error($sformatf("%s needs +%s=%0d", name, key, want));
-      return 0;
-    end
-    if (v != want) begin
-      env.error($sformatf("%s needs +%s=%0d, the run line gives %0d", name, key, want, v));
-      return 0;
-    end
-    return 1;
+    return env.need(name, key, want);
   endfunction
 
   // First CP sample and last sequence sample of an occasion in subframe sf of

@@ -77,11 +77,12 @@ class tba_rx_regs_tests;
   localparam bit [31:0] CLIP_SHADOW = 32'd100;  // written after it
   localparam int METER_LOG2_COMMITTED = 10;  // reset value
   localparam bit [31:0] METER_LOG2_SHADOW = 32'd4;
-  localparam longint SLACK = 16;  // samples of port-to-meter latency either side
+  localparam longint SLACK = tba_rx_adc_samples::SLACK;
   localparam longint FLUSH_MOST = 200000;
   localparam int RESET_LEN = 20;
 
   tba_rx_env env;
+  tba_rx_adc_samples samples;
   string     name;
   longint    s0;
   longint    pulse;
@@ -93,6 +94,7 @@ class tba_rx_regs_tests;
 
   function new(tba_rx_env env, string name, longint s0);
     this.env = env;
+    this.samples = new(env);
     this.name = name;
     this.s0 = s0;
     build_map();
@@ -749,29 +751,6 @@ class tba_rx_regs_tests;
   endtask
 
   // METERS UNDER THE COMMITTED BANK
-  function longint line_at(longint c);
-    return (c - env.tcase.adc_first) / 4;
-  endfunction
-
-  function bit signed [15:0] part(longint k, int a, bit q);
-    bit [127:0] w;
-    if (k < 0 || k >= env.tcase.adc.size() || env.tcase.skip.exists(int'(k))) return '0;
-    w = env.tcase.adc[k];
-    return q ? w[32*a+16+:16] : w[32*a+:16];
-  endfunction
-
-  function longint unsigned mag2(longint k, int a);
-    longint i = part(k, a, 0);
-    longint q = part(k, a, 1);
-    return longint'(i * i + q * q);
-  endfunction
-
-  function bit clips(longint k, int a, bit [31:0] level);
-    longint i = part(k, a, 0);
-    longint q = part(k, a, 1);
-    return (i < 0 ? -i : i) >= longint'(level) || (q < 0 ? -q : q) >= longint'(level);
-  endfunction
-
   // Peak and clip count since the clear, the clip level of the commit and
   // not the shadow; power over the committed window of 2^10 samples. An
   // antenna whose peak came before the writes with bit 0 clear (kept_at)
@@ -793,10 +772,7 @@ class tba_rx_regs_tests;
     int        clip_hi = 0;
     int        clip_shadow = 0;
     longint unsigned power;
-    longint unsigned sum = 0;
     longint    window = longint'(1) << METER_LOG2_COMMITTED;
-    longint    first;
-    longint    last;
     int        found = -1;
     longint unsigned peak_before = 0;
     longint unsigned peak_after = 0;
@@ -805,21 +781,21 @@ class tba_rx_regs_tests;
     peak_at = env.bus.last_ar - env.t0;
     rd(b + METER_CLIP, clip, resp);
     clip_at = env.bus.last_ar - env.t0;
-    for (longint k = line_at(clear_at) - SLACK; k <= line_at(peak_at) + SLACK; k++) begin
-      bit inner = k >= line_at(clear_at) + SLACK && k <= line_at(peak_at) - SLACK;
-      if (mag2(k, a) > peak_hi) peak_hi = mag2(k, a);
-      if (inner && mag2(k, a) > peak_lo) peak_lo = mag2(k, a);
-      if (k >= line_at(clear_at) + SLACK && k <= line_at(kept_at) - SLACK && mag2(k, a) > peak_before) peak_before = mag2(k, a);
-      if (k >= line_at(kept_at) - SLACK && mag2(k, a) > peak_after) peak_after = mag2(k, a);
+    for (longint k = samples.line_at(clear_at) - SLACK; k <= samples.line_at(peak_at) + SLACK; k++) begin
+      bit inner = k >= samples.line_at(clear_at) + SLACK && k <= samples.line_at(peak_at) - SLACK;
+      if (samples.mag2(k, a) > peak_hi) peak_hi = samples.mag2(k, a);
+      if (inner && samples.mag2(k, a) > peak_lo) peak_lo = samples.mag2(k, a);
+      if (k >= samples.line_at(clear_at) + SLACK && k <= samples.line_at(kept_at) - SLACK && samples.mag2(k, a) > peak_before) peak_before = samples.mag2(k, a);
+      if (k >= samples.line_at(kept_at) - SLACK && samples.mag2(k, a) > peak_after) peak_after = samples.mag2(k, a);
     end
     if (peak_before > peak_after) n_telling++;
-    for (longint k = line_at(clear_at) - SLACK; k <= line_at(clip_at) + SLACK; k++) begin
-      bit inner = k >= line_at(clear_at) + SLACK && k <= line_at(clip_at) - SLACK;
-      if (clips(k, a, CLIP_COMMITTED)) begin
+    for (longint k = samples.line_at(clear_at) - SLACK; k <= samples.line_at(clip_at) + SLACK; k++) begin
+      bit inner = k >= samples.line_at(clear_at) + SLACK && k <= samples.line_at(clip_at) - SLACK;
+      if (samples.clips(k, a, longint'(CLIP_COMMITTED))) begin
         clip_hi++;
         if (inner) clip_lo++;
       end
-      if (inner && clips(k, a, CLIP_SHADOW)) clip_shadow++;
+      if (inner && samples.clips(k, a, longint'(CLIP_SHADOW))) clip_shadow++;
     end
     n_checks += 2;
     if (peak < peak_lo || peak > peak_hi)
@@ -845,13 +821,7 @@ class tba_rx_regs_tests;
     n_checks++;
     if (hi[31:16] != 0) env.error($sformatf("[regs] antenna %0d METER_POWER_HI %h has bits above 15", a, hi));
     power = {hi[15:0], lo};
-    last = line_at(power_at) + SLACK;
-    first = line_at(power_at) - window - SLACK;
-    for (longint k = first - window + 1; k <= first; k++) sum += mag2(k, a);
-    for (longint e = first; e <= last; e++) begin
-      if (e > first) sum = sum + mag2(e, a) - mag2(e - window, a);
-      if (sum == power && found < 0) found = int'(line_at(power_at) - e);
-    end
+    found = samples.power_window_end(a, power_at, METER_LOG2_COMMITTED, power);
     if (found < 0)
       env.error($sformatf("[regs] antenna %0d power %0d matches no window of %0d samples ending %0d to %0d samples before the read",
                           a, power, window, -SLACK, window + SLACK));
