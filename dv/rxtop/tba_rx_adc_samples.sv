@@ -8,6 +8,10 @@ class tba_rx_adc_samples;
     this.env = env;
   endfunction
 
+  function bit [11:0] meter_reg(int a, bit [11:0] offset);
+    return tba_rx_pkg::RX_REG_METER_BASE + 12'(16 * a) + offset;
+  endfunction
+
   // ADC line taken in case cycle c, and its sample of antenna a
   function longint line_at(longint c);
     return (c - env.tcase.adc_first) / 4;
@@ -58,7 +62,53 @@ class tba_rx_adc_samples;
     end
   endfunction
 
+  // Peak and clip count read after a clear, against the bounds; returns
+  // the low bounds for a test's own checks
+  function void check_peak_clip(string tag, int a, longint clear_at, longint peak_at, bit [31:0] peak,
+                                longint clip_at, bit [31:0] clip, longint level,
+                                output longint unsigned peak_lo, output int clip_lo);
+    longint unsigned peak_hi;
+    int clip_hi;
+    peak_bounds(a, clear_at, peak_at, peak_lo, peak_hi);
+    clip_bounds(a, clear_at, clip_at, level, clip_lo, clip_hi);
+    if (peak < peak_lo || peak > peak_hi)
+      env.error($sformatf("antenna %0d peak %0d, the samples since the clear give %0d to %0d", a, peak, peak_lo,
+                          peak_hi));
+    if (clip < clip_lo || clip > clip_hi)
+      env.error($sformatf("antenna %0d clip count %0d, the samples since the clear give %0d to %0d", a, clip, clip_lo,
+                          clip_hi));
+    $display("[%s] antenna %0d: peak %0d (%0d to %0d), clip count %0d (%0d to %0d)", tag, a, peak, peak_lo, peak_hi,
+             clip, clip_lo, clip_hi);
+  endfunction
+
   // POWER
+  // The 48-bit power of antenna a through the software model, HI read again
+  // until it holds, against every window that ended near the read; returns
+  // the case cycle of the LO read
+  task check_power(string tag, int a, int log2, output longint at);
+    bit [31:0] hi;
+    bit [31:0] lo;
+    bit [31:0] again;
+    longint unsigned power;
+    int        found;
+    env.sw.read(meter_reg(a, tba_pkg::METER_POWER_HI), hi);
+    forever begin
+      env.sw.read(meter_reg(a, tba_pkg::METER_POWER_LO), lo);
+      at = env.sw.bus.last_ar - env.t0;
+      env.sw.read(meter_reg(a, tba_pkg::METER_POWER_HI), again);
+      if (again == hi) break;
+      hi = again;
+    end
+    power = {hi[15:0], lo};
+    found = power_window_end(a, at, log2, power);
+    if (found < 0)
+      env.error($sformatf("antenna %0d power %0d matches no window of %0d samples ending %0d to %0d samples before the read",
+                          a, power, 1 << log2, -SLACK, (1 << log2) + SLACK));
+    else
+      $display("[%s] antenna %0d: power %0d (HI %h), the window that ends %0d samples before the read", tag, a, power,
+               hi[15:0], found);
+  endtask
+
   // Samples before the read at which a window of 2^log2 samples whose sum is
   // power ends, searched from SLACK after the read to one window and SLACK
   // before it; -1 when no such window ends there

@@ -2,7 +2,6 @@
 class tba_rx_comp_tests;
   localparam longint CLEAR_AFTER_S0 = 4000;  // rx_edges.py METER_CLEAR_AFTER_S0
   localparam longint READ_BEFORE_END = 30000;  // rx_edges.py METER_READ_BEFORE_END
-  localparam longint SLACK = tba_rx_adc_samples::SLACK;
   localparam int POWER_LOG2 = 10;  // METER_CTRL reset value
   localparam longint CLIP_LEVEL = 32767;  // CLIP_LEVEL reset value
   localparam longint unsigned PEAK_MOST = 64'd2147483648;  // I = Q = -32768
@@ -29,10 +28,6 @@ class tba_rx_comp_tests;
       t.meters();
     join_none
   endtask
-
-  function bit [11:0] meter_reg(int a, bit [11:0] offset);
-    return tba_rx_pkg::RX_REG_METER_BASE + 12'(16 * a) + offset;
-  endfunction
 
   // CLIPPED STRETCH
   // Middle of the lines of an antenna whose samples reach the clip level,
@@ -69,9 +64,9 @@ class tba_rx_comp_tests;
 
     env.wait_case(s0 + CLEAR_AFTER_S0);
     for (int a = 0; a < 4; a++) begin
-      env.sw.write(meter_reg(a, tba_pkg::METER_PEAK), 32'd1);
+      env.sw.write(samples.meter_reg(a, tba_pkg::METER_PEAK), 32'd1);
       cleared[a] = env.now();
-      env.sw.write(meter_reg(a, tba_pkg::METER_CLIP), 32'd1);
+      env.sw.write(samples.meter_reg(a, tba_pkg::METER_CLIP), 32'd1);
     end
 
     if (hot >= 0) begin
@@ -85,9 +80,9 @@ class tba_rx_comp_tests;
       bit [31:0] clip;
       longint    peak_at;
       longint    clip_at;
-      env.sw.read(meter_reg(a, tba_pkg::METER_PEAK), peak);
+      env.sw.read(samples.meter_reg(a, tba_pkg::METER_PEAK), peak);
       peak_at = env.sw.bus.last_ar - env.t0;
-      env.sw.read(meter_reg(a, tba_pkg::METER_CLIP), clip);
+      env.sw.read(samples.meter_reg(a, tba_pkg::METER_CLIP), clip);
       clip_at = env.sw.bus.last_ar - env.t0;
       check_peak_clip(a, cleared[a], peak_at, peak, clip_at, clip);
       check_power(a);
@@ -105,48 +100,18 @@ class tba_rx_comp_tests;
   function void check_peak_clip(int a, longint clear_at, longint peak_at, bit [31:0] peak, longint clip_at,
                                 bit [31:0] clip);
     longint unsigned peak_lo;
-    longint unsigned peak_hi;
     int clip_lo;
-    int clip_hi;
-    samples.peak_bounds(a, clear_at, peak_at, peak_lo, peak_hi);
-    samples.clip_bounds(a, clear_at, clip_at, CLIP_LEVEL, clip_lo, clip_hi);
-    if (peak < peak_lo || peak > peak_hi)
-      env.error($sformatf("antenna %0d peak %0d, the samples since the clear give %0d to %0d", a, peak, peak_lo,
-                          peak_hi));
-    if (clip < clip_lo || clip > clip_hi)
-      env.error($sformatf("antenna %0d clip count %0d, the samples since the clear give %0d to %0d", a, clip, clip_lo,
-                          clip_hi));
+    samples.check_peak_clip("comp", a, clear_at, peak_at, peak, clip_at, clip, CLIP_LEVEL, peak_lo, clip_lo);
     if (name != "comp_zero" && clip_lo > 0 && peak_lo != PEAK_MOST)
       env.error($sformatf("antenna %0d clips but no sample reaches I = Q = -32768, so the peak's top is untested", a));
-    $display("[comp] antenna %0d: peak %0d (%0d to %0d), clip count %0d (%0d to %0d)", a, peak, peak_lo, peak_hi,
-             clip, clip_lo, clip_hi);
   endfunction
 
   // Power: the sum over one window of 2^POWER_LOG2 consecutive samples that
-  // ended within one window and SLACK samples before the read
+  // ended within one window and SLACK samples before the read. A window of
+  // clipped samples tests the power near its top.
   task check_power(int a);
-    bit [31:0] hi;
-    bit [31:0] lo;
-    bit [31:0] again;
-    longint    at;
-    longint unsigned power;
-    int        found;
-    env.sw.read(meter_reg(a, tba_pkg::METER_POWER_HI), hi);
-    forever begin
-      env.sw.read(meter_reg(a, tba_pkg::METER_POWER_LO), lo);
-      at = env.sw.bus.last_ar - env.t0;
-      env.sw.read(meter_reg(a, tba_pkg::METER_POWER_HI), again);
-      if (again == hi) break;
-      hi = again;
-    end
-    power = {hi[15:0], lo};
-    found = samples.power_window_end(a, at, POWER_LOG2, power);
-    if (found < 0)
-      env.error($sformatf("antenna %0d power %0d matches no window of %0d samples ending %0d to %0d samples before the read",
-                          a, power, 1 << POWER_LOG2, -SLACK, (1 << POWER_LOG2) + SLACK));
-    else
-      $display("[comp] antenna %0d: power %0d (HI %h), the window that ends %0d samples before the read", a, power,
-               hi[15:0], found);
+    longint at;
+    samples.check_power("comp", a, POWER_LOG2, at);
     if (samples.clipped_in_window(a, at, POWER_LOG2, CLIP_LEVEL) > (1 << POWER_LOG2) / 8) n_full_power++;
   endtask
 endclass
