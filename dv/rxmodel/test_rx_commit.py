@@ -1,11 +1,9 @@
 import os
-import shlex
 
-import numpy as np
 import pytest
 
 import rx_model as rm
-import rx_stim as rs
+from run_lines import cases_without_samples, run_lines
 
 RELEASE_LIST = os.path.join(rm.ROOT, "dv", "rxtop", "tb_rx_top.release")
 OLD_SUBFRAMES = (7, 8, 9)
@@ -14,28 +12,12 @@ COPY_AHEAD = 16
 
 
 def commit_runs():
-    runs = []
-    with open(RELEASE_LIST) as handle:
-        for line in handle:
-            if line.startswith("commit_"):
-                words = shlex.split(line)
-                runs.append((words[0], int(words[1]), words[2:]))
-    return runs
+    return run_lines([RELEASE_LIST], ("commit_",))
 
 
 @pytest.fixture(scope="module")
 def cases():
-    patch = pytest.MonkeyPatch()
-    patch.setattr(rs, "build_signal", lambda stim, rng, case, level, modulation:
-                  np.zeros((case.adc_lines, rm.N_ANT, 2), dtype=np.int64))
-    patch.setattr(rs, "expect_saturation", lambda case, iq, skips: None)
-    out = {}
-    try:
-        for name, seed, words in commit_runs():
-            out[name] = rs.generate(None, seed, name, rs.parse_overrides(words))
-    finally:
-        patch.undo()
-    return out
+    return cases_without_samples(commit_runs())
 
 
 def received(bank, car, subframe):

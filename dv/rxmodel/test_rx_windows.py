@@ -1,11 +1,9 @@
 import os
-import shlex
 
-import numpy as np
 import pytest
 
 import rx_model as rm
-import rx_stim as rs
+from run_lines import cases_without_samples, run_lines
 
 RUN_LISTS = [os.path.join(rm.ROOT, "dv", "rxtop", "tb_rx_top." + suffix)
              for suffix in ("tests", "release")]
@@ -14,30 +12,12 @@ FRAME_LONG_RUNS = ("win_frame_end",)
 
 
 def window_runs():
-    runs = []
-    for path in RUN_LISTS:
-        with open(path) as handle:
-            for line in handle:
-                if not line.startswith(("win_", "tdd_win")):
-                    continue
-                words = shlex.split(line)
-                runs.append((words[0], int(words[1]), words[2:]))
-    return runs
+    return run_lines(RUN_LISTS, ("win_", "tdd_win"))
 
 
 @pytest.fixture(scope="module")
 def cases():
-    patch = pytest.MonkeyPatch()
-    patch.setattr(rs, "build_signal", lambda stim, rng, case, level, modulation:
-                  np.zeros((case.adc_lines, rm.N_ANT, 2), dtype=np.int64))
-    patch.setattr(rs, "expect_saturation", lambda case, iq, skips: None)
-    out = {}
-    try:
-        for name, seed, words in window_runs():
-            out[name] = rs.generate(None, seed, name, rs.parse_overrides(words))
-    finally:
-        patch.undo()
-    return out
+    return cases_without_samples(window_runs())
 
 
 def uppts_written(stim, lock):
