@@ -97,8 +97,12 @@ reason.
        The receive block's frame-long release runs are ``reconfig_ok`` (6
        to 100 RBs at a real commit with strides that hold), ``prach_x2_f3``
        (format 3 in subframe 9 across the PRACH settings commit, where the landing
-       list's ``prach_x2`` draws format 1), the three frame-periodic runs
-       and ``tb_prach_occ:nosof`` (a frame start that never comes).
+       list's ``prach_x2`` draws format 1), the three frame-periodic runs,
+       ``tb_prach_occ:nosof`` (a frame start that never comes), the
+       even-frames-only runs ``prach_cfg_even`` and ``prach_cfg_even_odd``,
+       ``win_frame_end`` (FFT_ADV and CP changed at a commit) and
+       ``commit_u12`` and ``commit_u20`` (TDD pattern, UPPTS and CP masks
+       changed at a commit).
    * - Receive block laid out unit by unit
      - Every receive unit and the pool meet timing at both corners on their
        own, and the whole-block synthesis estimate covers the paths between
