@@ -128,6 +128,14 @@ runs both lists, every line in both simulators, and a release passes it.
 release list and `make rx-release` the receive top level's release list, both
 in the team's simulator alone.
 
+CI runs the lists lean (`RUN_FLAGS=--lean`). A passing run keeps its logs,
+its coverage data and its small result files, and each Verilator model keeps
+only its binary, so the stimulus, captures, objects and precompiled headers
+go as soon as they are used. Every log keeps the first 4 MB and the last
+1 MB of its output, and the simulator ends a failing run at its 50th error.
+A failing run keeps every file. `make test` and `make regress` keep
+everything.
+
 Before a release, besides `make regress`, `make synth` synthesizes both
 blocks and reports their storage, `make equiv-synth-tba_top` and
 `make equiv-synth-tba_rx_top` prove each synthesized block equal to its RTL,
@@ -150,8 +158,8 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 
 Unless a row says otherwise, the figures were measured on the release 1.1
 RTL, commit 607d666 ("Receive ring: the slot-size limit compared as a signed
-number ..."). Later commits change the testbenches, the proofs and documents
-only. Rows marked 928d228 were measured on that commit, whose RTL differs
+number ..."). Later commits change the testbenches, the proofs, the test
+scripts, the simulation command's error limit and documents only. Rows marked 928d228 were measured on that commit, whose RTL differs
 from the release only in the two VERSION constants (read by `tba_regs` and
 `tba_rx_regs`, both laid out again on the release RTL), in the receive
 write master and PRACH capture (both laid out again, see the implementation
@@ -166,11 +174,12 @@ Downlink block:
 | Accuracy, CFR bypassed, 100 RBs on both carriers, random QPSK, 16QAM and 64QAM, both CP types | 70.10 to 70.18 dB per antenna in both simulators (at least 60 dB) | `make test` (`tb_top:full_accuracy`) |
 | Per-symbol and per-sample error, CFR bypassed, every top-level accuracy run | every symbol above its floor (error power at most 4.1 LSB^2, worst 1.19), largest sample error 4.2 LSB (at most 9.5 LSB) over the CI runs of both simulators | `make test` (`tb_top:*` with `check_accuracy.py`) |
 | CFR at an 8 dB threshold | PAPR at 1e-4 8.00 to 8.05 dB (at most 8.5 dB), added EVM 1.26 to 1.54 % per carrier (at most 5 %), both simulators | `make test` (`tb_top:cfr_papr`) |
-| Timing over 20 frames at full load, read latency random up to 2 us (928d228) | FDD with all eight streams sending: 98,411,019 cycles from the lock, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1, worst symbol 68.70 dB, largest sample error 3.7 LSB (at most 9.5 LSB), all 13 error counters 0. TDD with DwPTS changes: 98,410,765 cycles, 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, largest sample error 4.0 LSB, all counters 0. Both in the team's simulator | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
-| Relock to the old pulse train and to one cycle off it (928d228) | both pass the accuracy check after the second lock, worst symbol 70.19 and 69.99 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
+| Timing over 20 frames at full load, read latency random up to 2 us (928d228, and again on the release RTL with the same figures) | FDD with all eight streams sending: 98,411,019 cycles from the lock, 2,607 and 2,603 symbols checked per stream on carriers 0 and 1, worst symbol 68.70 dB, largest sample error 3.7 LSB (at most 9.5 LSB), all 13 error counters 0. TDD with DwPTS changes: 98,410,765 cycles, 1,781 and 1,723 symbols per stream, worst symbol 66.66 dB, largest sample error 4.0 LSB, all counters 0. Both in the team's simulator | `make timing20` (`tb_top:full_load20`, `tb_top:frames20`) |
+| Relock to the old pulse train and to one cycle off it (928d228, and again on the release RTL with the same figures) | both pass the accuracy check after the second lock, worst symbol 70.19 and 69.99 dB | `make timing20` (`tb_top:relock_same_phase`, `tb_top:relock_one_off`) |
 | Quick relock with CFR on, a pulse inside the relock drain, lock at the earliest pulse | no old sample in the back end at the lock, every port word zero up to the new first gate, both CFR stages equal to the model sample by sample | `make test` (`tb_top:relock_quick`, `relock_quick_bypass`, `relock_quick_max`) |
 | Relock and abort stress, three to five locks per run with aborts, held table writes and doorbells | every flush ends, the stream after the last lock passes its accuracy or CFR check, no hang | `make test` (`tb_top:stress_s1`, `stress_s2`), `make regress` (`tb_top:stress_s3`, `stress_s4`) |
 | IFFT alone against a double-precision IFFT | at least 74.8 dB on random grids of 6 to 100 RBs | `make test` (`tb_fft:grids_s1`), `make regress` (`tb_fft:grids_s2`, `grids_s3`) |
+| Register map against the register tables | reset value of every register and table word, VERSION 0x00010001, reserved bits, strobes, SLVERR and no change on read-only and unmapped words, ADVANCE clamp, commit edge, lock-time registers and table writes around a commit; no fault found | `make test` (`tb_top:regmap`, `regmap_commit`) |
 | Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis at the slow corner | 286,246 cells, 71,102 flip-flops, +10 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized block against RTL | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
@@ -186,7 +195,7 @@ Receive block:
 | Compressed RBs | every RB within its bound (largest error 0.91 of the bound), worst symbol per stream 49.3 to 52.1 dB, as the 9-bit mantissas allow | `make test` (`tb_rx_top:comp`) |
 | PRACH, formats 0 to 4 | worst repetition per run 64.8 dB (format 0), 64.8 dB (1), 63.8 dB (2), 62.9 dB (3), 65.2 dB (4) (at least 60 dB), preamble found at its sent delay on every antenna | `make test` (`tb_rx_top:prach0` to `prach4`) |
 | PRACH job push after the last sequence sample | at most 3,356 cycles for formats 0 to 3 (at most 3,600) and 269 to 270 for format 4 (at most 270) over the runs measured; the bound is checked in every `tb_prach` and `tb_rx_top` run of both simulators | `make test` (`tb_prach:*`, every `tb_rx_top` PRACH run) |
-| 20 frames at full load, write latency random up to 2 us with back-pressure and stalls on AW and W, the same frame of samples in every frame | FDD, all eight streams receiving every symbol, format 0 in every subframe of both carriers: 98,436,268 cycles, 2,803 and 2,802 symbols and 200 repetitions checked per stream on carriers 0 and 1, worst symbol per stream 71.95 to 72.77 dB, worst repetition 63.28 to 64.24 dB, preamble found on every antenna, every counter 0, fewest free pages 15 of 113, the same in both simulators | `make regress`, `make rx-release` (`tb_rx_top:fdd_full20`) |
+| 20 frames at full load, write latency random up to 2 us with back-pressure and stalls on AW and W, the same frame of samples in every frame | FDD, all eight streams receiving every symbol, format 0 in every subframe of both carriers: 98,436,446 cycles (98,436,468 in Verilator), 2,803 and 2,802 symbols and 200 repetitions checked per stream on carriers 0 and 1, worst symbol per stream 71.95 to 72.77 dB, worst repetition 63.28 to 64.24 dB, preamble found on every antenna, every counter 0, fewest free pages 15 of 113, the same in both simulators | `make regress`, `make rx-release` (`tb_rx_top:fdd_full20`) |
 | Four frames each of TDD with two UpPTS symbols and format 4, and of formats 2 and 3 on the two carriers, under the same bus | TDD: 320 and 328 symbols and 8 repetitions per stream, worst symbol 49.83 dB on the compressed carrier and 72.13 dB on the other, worst repetition 68.19 dB. Formats 2 and 3: 482 and 522 symbols, 40 and 24 repetitions per stream, worst symbol 72.07 dB, worst repetition 63.11 dB, 4 skipped occasions counted as expected. Every other counter 0, both simulators | `make regress`, `make rx-release` (`tb_rx_top:tdd_uppts_f4`, `prach23_both`) |
 | PRACH ring full, relock during a capture, skipped occasions | no write for a slot that finds its ring full, counter and interrupt, the next slot written with the next sequence number; no slot of a cut occasion and every page back before the new lock; skip counter and no slot for a skipped occasion, the running one checked against the model | `make test` (`tb_rx_top:prach_ring_full`, `prach_relock`, `prach_relock_mid`, `prach_skip`) |
 | Pool high-water, aligned carriers with write back-pressure | 69 pages in use, exactly the derived figure, 113 pages | `make test` (`tb_rx_top:pool_high`) |
@@ -196,6 +205,12 @@ Receive block:
 | Slot size | slots refused with a slot-size event when the data does not fit the block stride or the slot stride, a slot stride below three block strides included | `make test` (`tb_rxdma:size`, `tb_rx_top:reconfig_small`, `prach_size`) |
 | ADC meters through the register map | peak and clip count of every antenna since a clear within the driven samples' bounds, power equal to the sum over one window of 256 driven samples, clip level and window taken by the lock's commit | `make test` (`tb_rx_top:meters`) |
 | Saturation status | only the saturating symbol's antenna is marked, in one symbol of one stream, in four symbols of aligned carriers with neighbours of both carriers back to back in the FFT, before PRACH jobs, and from the first FFT stages on | `make test` (`tb_rx_top:sat_one`, `sat_neighbours`, `sat_prach`, `sat_early`) |
+| Register map against the register tables | every word of the map read after reset and after writes, VERSION 0x00010001, SLVERR and no change on unmapped and read-only words, strobes, clamps, write-one-to-clear, a second reset, and the commit served on either side of the 16 cycles before a frame start; no fault found | `make test` (`tb_rx_top:regmap`, `regmap_commit`) |
+| Write errors and ring rules | DECERR and SLVERR on data and headers of symbol and PRACH rings, the ring in ERROR with PROD and the sequence number held, CLEAR and a new base there, no interrupt for a slot whose header failed, placement written with bits outside its fields, CONS written as SLOTS, the slot-size check at an exact fit; no fault found | `make test` (`tb_rx_top:bus_err_*`, `ring_place`, `ring_cons`, `ring_size_*`) |
+| Compression at the edges of the input range | zero input, one tone per stream in one RB at every exponent, a level ramp through exponents 0 to 7 and the packer's saturation, one antenna clipped at the ADC inside and outside the carriers; every RB within its bound except in `comp_tone`, where a low-level tone exceeds the per-bin bound by up to 1.61 times (a known failure, see `doc/known_issues.rst`) | `make test` (`tb_rx_top:comp_*`) |
+| PRACH settings at their edges | enable bit clear, empty mask, PRACH on a disabled carrier, formats 5 to 7, format 4 in FDD, with one UpPTS symbol and with extended CP, PRACH_SHIFT 0, NCO word 0xFFFFFFFF, even frames only across both frame orders; every job where the occasion rule puts it, worst repetition 61.1 dB | `make test` (`tb_rx_top:prach_cfg_*`), `make regress` (`prach_cfg_even`, `prach_cfg_even_odd`) |
+| Windows in special subframes and at the FFT_ADV limits | UPPTS 0 to 3 under both CP types, FFT_ADV 0 and 127 on every symbol of both CP types, the last window of a frame; worst bin 0.90 of its bound | `make test` (`tb_rx_top:tdd_win_*`, `win_sf1`, `win_adv_*`), `make regress` (`win_frame_end`) |
+| Frame structure changed at a commit | TDD pattern, UPPTS (1 to 2 and 2 to 0) and the CP type of every subframe of both carriers changed at one commit; every symbol of both frames against the model, worst bin 0.90 of its bound | `make regress` (`tb_rx_top:commit_u12`, `commit_u20`) |
 | Storage | 1,097,166 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
 | Synthesis at the slow corner | 324,271 cells, 102,926 flip-flops, +5 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized block against RTL | proved equal (125 macros compared at their pins) | `make equiv-synth-tba_rx_top` |
@@ -207,11 +222,11 @@ Both blocks:
 
 | Target | Figure | Make target |
 |---|---|---|
-| Line and branch coverage of the RTL (unit and top-level runs of the landing list, each block from its own testbenches) | downlink block 94.4 % of lines (2,786 of 2,950) and 95.5 % of branches (3,492 of 3,658); receive block 94.3 % of lines (3,470 of 3,681) and 94.7 % of branches (3,240 of 3,420); both merged 94.3 % of lines (6,256 of 6,631) and 95.1 % of branches (6,732 of 7,078); at least 90 % each | `make coverage` |
+| Line and branch coverage of the RTL (unit and top-level runs of the landing list, each block from its own testbenches) | downlink block 95.0 % of lines (2,803 of 2,950) and 95.9 % of branches (3,507 of 3,658); receive block 94.6 % of lines (3,484 of 3,681) and 95.3 % of branches (3,259 of 3,420); both merged 94.8 % of lines (6,287 of 6,631) and 95.6 % of branches (6,766 of 7,078); at least 90 % each. The known failure `tb_rx_top:comp_tone` adds no data | `make coverage` |
 | Cover bins of the test plan | 128 of 131 hit in CI, all 56 of the receive block among them (the PRACH flush bin in `tb_rx_top:prach_relock`'s own data); the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
 | Proofs | page allocator, downlink scheduler progress and hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction, its flush drain checked to depth 24; the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order and flush drops proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation, and its drain ends within 237 cycles that other page returns do not hold off. The write master's proof found a restart from ERROR on a run rise just before a header error and a slot-size check that passed a negative limit, both fixed | `make formal` |
 | Mutants | of 46 deliberate faults (30 of the downlink, 16 of the receive block), 41 caught by their tests, 3 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
-| Release list | every line of both lists passed in both simulators on the release RTL: the downlink's 223 lines (446 runs; 70 minutes of wall time and 114 core-minutes with other work on the machine) and the receive block's 149 lines (298 runs; 52 minutes of wall time and 81 core-minutes, beside other work). The receive block's release-only lines passed again after the last testbench changes, and the two landing lines added last (`tb_rx_top:prach_tail_edge`, `tb_rxwin:prach_tail`) ran in both simulators in CI | `make regress` |
-| CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), landing list of 301 lines for both blocks, 4 of them run in Verilator alone and 2 in the team's simulator alone, and two testbenches that run once without a list, so 299 runs in the team's simulator and 301 in Verilator; the release list adds 72 lines | 15.5 minutes of wall time and 86.4 core-minutes of user and system time (5,058 s user, 124 s system) on the last commit that changes a test, with other work on the machine; a run one commit set earlier took 25.5 minutes and 77.6 core-minutes under heavier load (at most 30 minutes and 120 core-minutes) | `make ci` |
+| Release list | every line of both lists passed in both simulators on the release RTL with the testbench of commit 014746d, the one known failure `tb_rx_top:comp_tone` aside: 413 lines (the 334 landing lines, the two testbenches without a list and the 77 release lines), 226 of the downlink and 187 of the receive block, 412 passing runs in each simulator, with the two simulators side by side on four jobs each, beside a CI run. The later testbench commits (one sample helper for the meter checks, one run-line setting check, one helper of the model self-tests) ran in CI's landing lists only | `make regress` |
+| CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), landing list of 334 lines for both blocks, 4 of them run in Verilator alone and 2 in the team's simulator alone, and two testbenches that run once without a list, so 332 runs in the team's simulator and 334 in Verilator (one of them the known failure `tb_rx_top:comp_tone`); the release list adds 77 lines | 12.9 minutes of wall time and 85.7 core-minutes of user and system time (5,013 s user, 129 s system) on the last commit that changes a test, with the machine otherwise nearly idle; the build folder peaked at 977 MB (sampled every 10 s) and held 215 MB at the end. An earlier run with the release list beside it took 33.6 minutes and 98.2 core-minutes (at most 30 minutes and 120 core-minutes) | `make ci` |
 
 Open items are listed in `doc/known_issues.rst`.
