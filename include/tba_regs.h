@@ -1,10 +1,17 @@
 #ifndef TBA_REGS_H
 #define TBA_REGS_H
 
-/* Register map of the Touba-LPHY block: byte offsets on the AXI4-Lite port
- * and field positions. Every register is 32 bits wide. */
+/* Register map of the Touba-LPHY downlink block, both builds: byte offsets
+ * on the AXI4-Lite port and field positions. Every register is 32 bits wide.
+ * The DMA build (tba_top) has the descriptor ring registers at 0x100 to
+ * 0x13F, the fronthaul build (tba_fh_top) the fronthaul page at 0x100 to
+ * 0x17F. ID bits [7:0] tell the two apart. */
 
 #define TBA_BLOCK_ID                  0x54424131u
+#define TBA_BLOCK_ID_FH               0x54424146u
+#define TBA_ID_INGRESS_MASK           0x000000FFu
+#define TBA_ID_INGRESS_DMA            0x31u
+#define TBA_ID_INGRESS_FH             0x46u
 #define TBA_BLOCK_VERSION             0x00010001u
 
 /* GLOBAL REGISTERS */
@@ -53,7 +60,7 @@
 #define TBA_WIN_TAPS                  64u
 #define TBA_PULSE_TAPS                64u
 
-/* DESCRIPTOR RINGS, immediate */
+/* DESCRIPTOR RINGS, immediate (DMA build) */
 #define TBA_REG_RING_BASE             0x100u
 #define TBA_REG_RING_STRIDE           0x020u
 #define TBA_RING_BASE_LO              0x000u
@@ -64,6 +71,19 @@
 #define TBA_RING_CTRL                 0x014u
 #define TBA_RING_STATUS               0x018u
 #define TBA_REG_RING(c, off)          (TBA_REG_RING_BASE + (c) * TBA_REG_RING_STRIDE + (off))
+
+/* FRONTHAUL PAGE, immediate (fronthaul build) */
+#define TBA_REG_FH_CTRL               0x100u
+#define TBA_REG_FH_MAC_LO             0x104u
+#define TBA_REG_FH_MAC_HI             0x108u
+#define TBA_REG_FH_VLAN               0x10Cu
+#define TBA_REG_FH_COMP               0x110u
+#define TBA_REG_FH_EAXC_MASK          0x114u
+#define TBA_REG_FH_STATUS             0x118u
+#define TBA_REG_FH_EAXC_BASE          0x120u
+#define TBA_REG_FH_EAXC(s)            (TBA_REG_FH_EAXC_BASE + 4u * (s))
+#define TBA_REG_FH_CNT_BASE           0x140u
+#define TBA_REG_FH_CNT(k)             (TBA_REG_FH_CNT_BASE + 4u * (k))
 
 /* EVENT COUNTERS, one per event bit */
 #define TBA_REG_CNT_BASE              0x180u
@@ -111,6 +131,8 @@
 #define TBA_IRQ_LOCKED                14u
 #define TBA_IRQ_RING0_IDLE            15u
 #define TBA_IRQ_RING1_IDLE            16u
+#define TBA_IRQ_FH_MISSING            15u
+#define TBA_IRQ_FH_OVERFLOW           16u
 #define TBA_IRQ_MASK                  0x0001FFFFu
 
 #define TBA_ADVANCE_MASK              0x007FFFFFu
@@ -161,6 +183,48 @@
 #define TBA_RING_STATE_IDLE           0u
 #define TBA_RING_STATE_RUNNING        1u
 #define TBA_RING_STATE_ABORTING       2u
+
+#define TBA_FH_CTRL_EN_SHIFT          0u
+#define TBA_FH_CTRL_EN_MASK           0x00000001u
+#define TBA_FH_CTRL_MAC_CHECK_SHIFT   1u
+#define TBA_FH_CTRL_MAC_CHECK_MASK    0x00000002u
+#define TBA_FH_CTRL_VLAN_CHECK_SHIFT  2u
+#define TBA_FH_CTRL_VLAN_CHECK_MASK   0x00000004u
+#define TBA_FH_MAC_HI_MASK            0x0000FFFFu
+#define TBA_FH_VLAN_MASK              0x00000FFFu
+#define TBA_FH_COMP_METH_SHIFT        0u
+#define TBA_FH_COMP_METH_MASK         0x0000000Fu
+#define TBA_FH_COMP_WIDTH_SHIFT       4u
+#define TBA_FH_COMP_WIDTH_MASK        0x000000F0u
+#define TBA_FH_COMP_HDR_SHIFT         8u
+#define TBA_FH_COMP_HDR_MASK          0x00000100u
+#define TBA_FH_COMP_RESET             0x00000100u
+#define TBA_FH_COMP_METH_NONE         0u
+#define TBA_FH_COMP_METH_BFP          1u
+#define TBA_FH_COMP_WIDTH_16          0u
+#define TBA_FH_COMP_WIDTH_BFP         9u
+#define TBA_FH_EAXC_MASK_RESET        0x0000FFFFu
+#define TBA_FH_EAXC_ID_MASK           0x0000FFFFu
+#define TBA_FH_EAXC_VALID_SHIFT       16u
+#define TBA_FH_EAXC_VALID_MASK        0x00010000u
+#define TBA_FH_STATUS_RUNNING_MASK    0x00000001u
+
+/* Fronthaul counter index k */
+#define TBA_FH_CNT_RECEIVED           0u
+#define TBA_FH_CNT_ON_TIME            1u
+#define TBA_FH_CNT_EARLY              2u
+#define TBA_FH_CNT_LATE               3u
+#define TBA_FH_CNT_NOT_TX             4u
+#define TBA_FH_CNT_CORRUPT            5u
+#define TBA_FH_CNT_FILTERED           6u
+#define TBA_FH_CNT_UNKNOWN            7u
+#define TBA_FH_CNT_UNSUPPORTED        8u
+#define TBA_FH_CNT_FORMAT             9u
+#define TBA_FH_CNT_SEQUENCE           10u
+#define TBA_FH_CNT_DUPLICATE          11u
+#define TBA_FH_CNT_MISSING            12u
+#define TBA_FH_CNT_OVERFLOW           13u
+#define TBA_FH_N_CNT                  14u
 
 #define TBA_CNT_CLEAR                 0x00000001u
 #define TBA_METER_CLEAR               0x00000001u
