@@ -19,6 +19,7 @@ rtl/tba_dma_symq.sv
 rtl/tba_dma_grid.sv
 rtl/tba_dma_wr.sv
 rtl/tba_dma.sv
+rtl/tba_dma_regs.sv
 rtl/tba_grid_comp.sv
 rtl/tba_grid_rd.sv
 rtl/tba_grid.sv
@@ -49,4 +50,5 @@ rtl/tba_cfr_stage.sv
 rtl/tba_cfr.sv
 rtl/tba_meter.sv
 rtl/tba_dac.sv
+rtl/tba_dl_core.sv
 rtl/tba_top.sv

@@ -14,6 +14,8 @@ module tba_grid
     input  ifft_job_t i_job_start,
     output logic      o_job_start_ready,
 
+    input logic [N_STREAM-1:0][MAX_RB-1:0] i_rb_written,
+
     output logic                     o_bin_valid,
     output cplx16_t                  o_bin,
     output logic                     o_bin_sop,
@@ -60,6 +62,7 @@ module tba_grid
       .o_rd_addr        (rd_addr),
       .i_rd_data        (ram_rdata),
       .i_wr_pend        (wr_pend),
+      .i_rb_written     (i_rb_written),
       .o_bin_valid      (o_bin_valid),
       .o_bin            (o_bin),
       .o_bin_sop        (o_bin_sop),

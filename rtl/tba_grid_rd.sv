@@ -10,10 +10,11 @@ module tba_grid_rd
     input  ifft_job_t i_job_start,
     output logic      o_job_start_ready,
 
-    output logic                   o_rd_en,
-    output logic [SLOT_ADDR_W-1:0] o_rd_addr,
-    input  logic [GRID_WORD_W-1:0] i_rd_data,
-    input  logic [   N_STREAM-1:0] i_wr_pend,
+    output logic                               o_rd_en,
+    output logic [SLOT_ADDR_W-1:0]             o_rd_addr,
+    input  logic [GRID_WORD_W-1:0]             i_rd_data,
+    input  logic [   N_STREAM-1:0]             i_wr_pend,
+    input  logic [   N_STREAM-1:0][MAX_RB-1:0] i_rb_written,
 
     output logic                     o_bin_valid,
     output cplx16_t                  o_bin,
@@ -26,6 +27,7 @@ module tba_grid_rd
 
   localparam int unsigned SC_W = 4;
   localparam int unsigned HALF_W = 10;  // 6N up to 600
+  localparam int unsigned RB_SPAN = 2 ** RB_W;  // every value of an RB index
 
   typedef enum logic [1:0] {
     REG_DC    = 2'd0,
@@ -78,6 +80,7 @@ module tba_grid_rd
   logic      [     NFFT_W-1:0] lower_r;  // 2048 - 6N
   logic      [         RB_W:0] rb_end_r;  // first_rb + rb_cnt
   logic      [SLOT_ADDR_W-1:0] base_r;
+  logic      [    RB_SPAN-1:0] written_r;  // ones above the last RB
   logic      [     HALF_W-1:0] q_half;
 
   assign q_half = (HALF_W'(q_job_r.n_rb) << 2) + (HALF_W'(q_job_r.n_rb) << 1);
@@ -91,6 +94,7 @@ module tba_grid_rd
   logic    [  RB_W-1:0] rb_cur;
   logic    [  SC_W-1:0] re_cur;
   logic                 rb_first;
+  logic                 rb_written;
   logic                 in_range;
   logic                 read_now;
 
@@ -112,18 +116,23 @@ module tba_grid_rd
   end
 
   // The first bin of each half starts its own RB and RE; later bins follow the counters.
+  // The written bit is selected beside rb_cur, from the same registers, so that its
+  // multiplexer stays off the path into the RAM address.
   always_comb begin
-    rb_first = 1'b0;
-    rb_cur   = rb_r;
-    re_cur   = re_r;
+    rb_first   = 1'b0;
+    rb_cur     = rb_r;
+    re_cur     = re_r;
+    rb_written = written_r[rb_r];
     if (region == REG_UPPER && bin_r == NFFT_W'(1'b1)) begin
-      rb_first = 1'b1;
-      rb_cur   = job_r.n_rb >> 1;
-      re_cur   = job_r.n_rb[0] ? 4'd6 : 4'd0;
+      rb_first   = 1'b1;
+      rb_cur     = job_r.n_rb >> 1;
+      re_cur     = job_r.n_rb[0] ? 4'd6 : 4'd0;
+      rb_written = written_r[job_r.n_rb>>1];
     end else if (region == REG_LOWER && bin_r == lower_r) begin
-      rb_first = 1'b1;
-      rb_cur   = '0;
-      re_cur   = '0;
+      rb_first   = 1'b1;
+      rb_cur     = '0;
+      re_cur     = '0;
+      rb_written = written_r[0];
     end
   end
 
@@ -146,11 +155,12 @@ module tba_grid_rd
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      job_r    <= q_job_r;
-      half_r   <= q_half;
-      lower_r  <= NFFT_W'(NFFT - 32'(q_half));
-      rb_end_r <= {1'b0, q_job_r.first_rb} + {1'b0, q_job_r.rb_cnt};
-      base_r   <= slot_base(q_job_r.id.stream);
+      job_r     <= q_job_r;
+      half_r    <= q_half;
+      lower_r   <= NFFT_W'(NFFT - 32'(q_half));
+      rb_end_r  <= {1'b0, q_job_r.first_rb} + {1'b0, q_job_r.rb_cnt};
+      base_r    <= slot_base(q_job_r.id.stream);
+      written_r <= {{(RB_SPAN - MAX_RB) {1'b1}}, i_rb_written[q_job_r.id.stream]};
     end
   end
 
@@ -184,7 +194,7 @@ module tba_grid_rd
 
   always_ff @(posedge i_clk) begin
     p1_sop_r  <= (bin_r == '0);
-    p1_zero_r <= !((region == REG_UPPER || region == REG_LOWER) && in_range);
+    p1_zero_r <= !((region == REG_UPPER || region == REG_LOWER) && in_range && rb_written);
     p1_load_r <= read_now;
     p1_re_r   <= re_cur;
   end

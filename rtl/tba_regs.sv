@@ -3,57 +3,65 @@ module tba_regs
   import tba_pkg::*;
   import tba_regs_pkg::*;
 #(
-    parameter int unsigned COUNTER_W = 32
+    parameter int unsigned COUNTER_W = 32,
+    parameter logic [7:0] INGRESS_ID = 8'h31
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic                                          i_axil_awvalid,
-    output logic                                          o_axil_awready,
-    input  logic      [  AXIL_ADDR_W-1:0]                 i_axil_awaddr,
-    input  logic      [              2:0]                 i_axil_awprot,
-    input  logic                                          i_axil_wvalid,
-    output logic                                          o_axil_wready,
-    input  logic      [  AXIL_DATA_W-1:0]                 i_axil_wdata,
-    input  logic      [AXIL_DATA_W/8-1:0]                 i_axil_wstrb,
-    output logic                                          o_axil_bvalid,
-    input  logic                                          i_axil_bready,
-    output logic      [              1:0]                 o_axil_bresp,
-    input  logic                                          i_axil_arvalid,
-    output logic                                          o_axil_arready,
-    input  logic      [  AXIL_ADDR_W-1:0]                 i_axil_araddr,
-    input  logic      [              2:0]                 i_axil_arprot,
-    output logic                                          o_axil_rvalid,
-    input  logic                                          i_axil_rready,
-    output logic      [  AXIL_DATA_W-1:0]                 o_axil_rdata,
-    output logic      [              1:0]                 o_axil_rresp,
-    output cfg_t                                          o_cfg,
-    output tbl_wr_t                                       o_tbl_wr,
-    input  logic                                          i_commit,
-    output logic                                          o_commit_req,
-    output logic      [    ADVANCE_W-1:0]                 o_advance,
-    output logic      [  DESC_LEAD_W-1:0]                 o_desc_lead,
-    output logic      [              9:0]                 o_sfn_init,
-    output logic                                          o_relock,
-    output ring_cfg_t [        N_CAR-1:0]                 o_ring_cfg,
-    output logic      [        N_CAR-1:0]                 o_ring_en,
-    output logic      [        N_CAR-1:0]                 o_ring_abort,
-    output logic      [        N_CAR-1:0][RING_IDX_W-1:0] o_ring_tail,
-    output logic      [        N_CAR-1:0]                 o_ring_tail_wr,
-    input  logic      [        N_CAR-1:0][RING_IDX_W-1:0] i_ring_head,
-    input  logic      [        N_CAR-1:0][           1:0] i_ring_state,
-    input  logic                                          i_locked,
-    input  logic                                          i_flush_busy,
-    input  cyc_t                                          i_out_time,
-    input  logic      [             13:0]                 i_frame_status,
-    input  evt_t      [    N_EVT_SRC-1:0]                 i_evt,
-    input  meter_t    [        N_ANT-1:0]                 i_meter,
-    output logic      [        N_ANT-1:0]                 o_meter_clr_peak,
-    output logic      [        N_ANT-1:0]                 o_meter_clr_clip,
-    output logic                                          o_irq
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_axil_awvalid,
+    output logic                        o_axil_awready,
+    input  logic    [  AXIL_ADDR_W-1:0] i_axil_awaddr,
+    input  logic    [              2:0] i_axil_awprot,
+    input  logic                        i_axil_wvalid,
+    output logic                        o_axil_wready,
+    input  logic    [  AXIL_DATA_W-1:0] i_axil_wdata,
+    input  logic    [AXIL_DATA_W/8-1:0] i_axil_wstrb,
+    output logic                        o_axil_bvalid,
+    input  logic                        i_axil_bready,
+    output logic    [              1:0] o_axil_bresp,
+    input  logic                        i_axil_arvalid,
+    output logic                        o_axil_arready,
+    input  logic    [  AXIL_ADDR_W-1:0] i_axil_araddr,
+    input  logic    [              2:0] i_axil_arprot,
+    output logic                        o_axil_rvalid,
+    input  logic                        i_axil_rready,
+    output logic    [  AXIL_DATA_W-1:0] o_axil_rdata,
+    output logic    [              1:0] o_axil_rresp,
+    output cfg_t                        o_cfg,
+    output tbl_wr_t                     o_tbl_wr,
+    input  logic                        i_commit,
+    output logic                        o_commit_req,
+    output logic    [    ADVANCE_W-1:0] o_advance,
+    output logic    [  DESC_LEAD_W-1:0] o_desc_lead,
+    output logic    [              9:0] o_sfn_init,
+    output logic                        o_relock,
+    output logic                        o_page_wr_fire,
+    output addr_t                       o_page_wr_addr,
+    output word_t                       o_page_wr_data,
+    output strb_t                       o_page_wr_strb,
+    input  logic                        i_page_wr_ok,
+    output addr_t                       o_page_rd_addr,
+    input  word_t                       i_page_rd_data,
+    input  logic                        i_page_rd_hit,
+    input  logic    [              1:0] i_page_irq,
+    input  logic                        i_locked,
+    input  logic                        i_flush_busy,
+    input  cyc_t                        i_out_time,
+    input  logic    [             13:0] i_frame_status,
+    input  evt_t    [    N_EVT_SRC-1:0] i_evt,
+    input  meter_t  [        N_ANT-1:0] i_meter,
+    output logic    [        N_ANT-1:0] o_meter_clr_peak,
+    output logic    [        N_ANT-1:0] o_meter_clr_clip,
+    output logic                        o_irq
 );
 
   // CONSTANTS
   localparam logic [ADVANCE_W-1:0] ADVANCE_LIMIT = ADVANCE_W'(ADVANCE_MAX);
+  localparam word_t ID_WORD = {BLOCK_ID[31:8], INGRESS_ID};
+
+  // Ingress page, 0x100 to 0x17F, decoded by the ingress unit
+  localparam addr_t PAGE_BASE = 12'h100;
+  localparam addr_t PAGE_BLOCK = ~addr_t'(8'h7F);
 
   typedef logic [N_SUBFRAME-1:0][1:0] tdd_t;
 
@@ -106,11 +114,15 @@ module tba_regs
   logic core_wr_ok;
   logic cnt_wr_ok;
   logic tbl_wr_ok;
+  logic page_wr_sel;
+  logic page_wr_ok;
   addr_t rd_addr;
   word_t cnt_rd_data;
   logic cnt_rd_hit;
   word_t tbl_rd_data;
   logic tbl_rd_hit;
+  logic page_rd_sel;
+  logic page_rd_hit;
 
   // REGISTER STATE
   cfg_t shadow_r;
@@ -126,21 +138,6 @@ module tba_regs
   logic [DESC_LEAD_W-1:0] desc_lead_nxt;
   logic [9:0] sfn_init_r;
   logic [9:0] sfn_init_nxt;
-
-  logic [N_CAR-1:0][31:0] ring_lo_r;  // bits [5:0] unused
-  logic [N_CAR-1:0][31:0] ring_lo_nxt;
-  logic [N_CAR-1:0][7:0] ring_hi_r;
-  logic [N_CAR-1:0][7:0] ring_hi_nxt;
-  logic [N_CAR-1:0][RING_IDX_W:0] ring_size_r;
-  logic [N_CAR-1:0][RING_IDX_W:0] ring_size_nxt;
-  logic [N_CAR-1:0][RING_IDX_W-1:0] ring_tail_r;
-  logic [N_CAR-1:0][RING_IDX_W-1:0] ring_tail_nxt;
-  logic [N_CAR-1:0] ring_en_r;
-  logic [N_CAR-1:0] ring_en_nxt;
-  logic [N_CAR-1:0] ring_abort_r;
-  logic [N_CAR-1:0] ring_abort_nxt;
-  logic [N_CAR-1:0] tail_wr_r;
-  logic [N_CAR-1:0] tail_wr_nxt;
 
   logic [N_ANT-1:0] clr_peak_r;
   logic [N_ANT-1:0] clr_peak_nxt;
@@ -193,21 +190,21 @@ module tba_regs
   tba_regs_cnt #(
       .COUNTER_W(COUNTER_W)
   ) u_cnt (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_wr_fire   (wr_fire),
-      .i_wr_addr   (wr_addr),
-      .i_wr_data   (wr_data),
-      .i_wr_strb   (wr_strb),
-      .o_wr_ok     (cnt_wr_ok),
-      .i_rd_addr   (rd_addr),
-      .o_rd_data   (cnt_rd_data),
-      .o_rd_hit    (cnt_rd_hit),
-      .i_commit    (i_commit),
-      .i_locked    (i_locked),
-      .i_ring_state(i_ring_state),
-      .i_evt       (i_evt),
-      .o_irq       (o_irq)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_fire (wr_fire),
+      .i_wr_addr (wr_addr),
+      .i_wr_data (wr_data),
+      .i_wr_strb (wr_strb),
+      .o_wr_ok   (cnt_wr_ok),
+      .i_rd_addr (rd_addr),
+      .o_rd_data (cnt_rd_data),
+      .o_rd_hit  (cnt_rd_hit),
+      .i_commit  (i_commit),
+      .i_locked  (i_locked),
+      .i_page_irq(i_page_irq),
+      .i_evt     (i_evt),
+      .o_irq     (o_irq)
   );
 
   // TABLES AND TABLE LOAD
@@ -227,7 +224,19 @@ module tba_regs
       .o_tbl_wr (o_tbl_wr)
   );
 
-  assign wr_ok = core_wr_ok || cnt_wr_ok || tbl_wr_ok;
+  // INGRESS PAGE
+  assign page_wr_sel    = (wr_addr & PAGE_BLOCK) == PAGE_BASE;
+  assign page_wr_ok     = page_wr_sel && i_page_wr_ok;
+  assign page_rd_sel    = (rd_addr & PAGE_BLOCK) == PAGE_BASE;
+  assign page_rd_hit    = page_rd_sel && i_page_rd_hit;
+
+  assign o_page_wr_fire = wr_fire && page_wr_sel;
+  assign o_page_wr_addr = wr_addr;
+  assign o_page_wr_data = wr_data;
+  assign o_page_wr_strb = wr_strb;
+  assign o_page_rd_addr = rd_addr;
+
+  assign wr_ok          = core_wr_ok || cnt_wr_ok || tbl_wr_ok || page_wr_ok;
 
   // REGISTER WRITES
   always_comb begin
@@ -248,13 +257,6 @@ module tba_regs
     advance_nxt    = advance_r;
     desc_lead_nxt  = desc_lead_r;
     sfn_init_nxt   = sfn_init_r;
-    ring_lo_nxt    = ring_lo_r;
-    ring_hi_nxt    = ring_hi_r;
-    ring_size_nxt  = ring_size_r;
-    ring_tail_nxt  = ring_tail_r;
-    ring_en_nxt    = ring_en_r;
-    ring_abort_nxt = '0;
-    tail_wr_nxt    = '0;
     clr_peak_nxt   = '0;
     clr_clip_nxt   = '0;
     merged_ant     = '0;
@@ -363,34 +365,6 @@ module tba_regs
         end
       end
 
-      // Rings
-      for (int unsigned c = 0; c < N_CAR; c++) begin
-        if (wr_addr == ring_addr(addr_t'(c), RING_BASE_LO)) begin
-          core_wr_ok     = 1'b1;
-          ring_lo_nxt[c] = merge(ring_lo_r[c], data, wr_strb) & 32'hFFFF_FFC0;
-        end
-        if (wr_addr == ring_addr(addr_t'(c), RING_BASE_HI)) begin
-          core_wr_ok     = 1'b1;
-          ring_hi_nxt[c] = 8'(merge(word_t'(ring_hi_r[c]), data, wr_strb));
-        end
-        if (wr_addr == ring_addr(addr_t'(c), RING_SIZE)) begin
-          core_wr_ok       = 1'b1;
-          ring_size_nxt[c] = (RING_IDX_W + 1)'(merge(word_t'(ring_size_r[c]), data, wr_strb));
-        end
-        if (wr_addr == ring_addr(addr_t'(c), RING_TAIL)) begin
-          core_wr_ok       = 1'b1;
-          ring_tail_nxt[c] = RING_IDX_W'(merge(word_t'(ring_tail_r[c]), data, wr_strb));
-          tail_wr_nxt[c]   = |wr_strb[1:0];
-        end
-        if (wr_addr == ring_addr(addr_t'(c), RING_CTRL)) begin
-          core_wr_ok = 1'b1;
-          if (wr_strb[0]) begin
-            ring_en_nxt[c]    = data[0];
-            ring_abort_nxt[c] = data[1];
-          end
-        end
-      end
-
       // Meter clears
       for (int unsigned a = 0; a < N_ANT; a++) begin
         if (wr_addr == meter_addr(addr_t'(a), METER_PEAK)) begin
@@ -419,13 +393,6 @@ module tba_regs
       advance_r    <= '0;
       desc_lead_r  <= DESC_LEAD_W'(DESC_LEAD_DEFAULT);
       sfn_init_r   <= '0;
-      ring_lo_r    <= '0;
-      ring_hi_r    <= '0;
-      ring_size_r  <= '0;
-      ring_tail_r  <= '0;
-      ring_en_r    <= '0;
-      ring_abort_r <= '0;
-      tail_wr_r    <= '0;
       clr_peak_r   <= '0;
       clr_clip_r   <= '0;
     end else begin
@@ -438,13 +405,6 @@ module tba_regs
       advance_r    <= advance_nxt;
       desc_lead_r  <= desc_lead_nxt;
       sfn_init_r   <= sfn_init_nxt;
-      ring_lo_r    <= ring_lo_nxt;
-      ring_hi_r    <= ring_hi_nxt;
-      ring_size_r  <= ring_size_nxt;
-      ring_tail_r  <= ring_tail_nxt;
-      ring_en_r    <= ring_en_nxt;
-      ring_abort_r <= ring_abort_nxt;
-      tail_wr_r    <= tail_wr_nxt;
       clr_peak_r   <= clr_peak_nxt;
       clr_clip_r   <= clr_clip_nxt;
     end
@@ -455,7 +415,7 @@ module tba_regs
     grp_misc = '0;
     hit_misc = 1'b1;
     case (rd_addr)
-      REG_ID:            grp_misc = BLOCK_ID;
+      REG_ID:            grp_misc = ID_WORD;
       REG_VERSION:       grp_misc = BLOCK_VERSION;
       REG_CTRL:          grp_misc = word_t'(commit_req_r);
       REG_STATUS:        grp_misc = word_t'({i_flush_busy, commit_req_r, i_locked});
@@ -504,34 +464,6 @@ module tba_regs
           hit_misc = 1'b1;
         end
       end
-      if (rd_addr == ring_addr(addr_t'(c), RING_BASE_LO)) begin
-        grp_misc = ring_lo_r[c];
-        hit_misc = 1'b1;
-      end
-      if (rd_addr == ring_addr(addr_t'(c), RING_BASE_HI)) begin
-        grp_misc = word_t'(ring_hi_r[c]);
-        hit_misc = 1'b1;
-      end
-      if (rd_addr == ring_addr(addr_t'(c), RING_SIZE)) begin
-        grp_misc = word_t'(ring_size_r[c]);
-        hit_misc = 1'b1;
-      end
-      if (rd_addr == ring_addr(addr_t'(c), RING_HEAD)) begin
-        grp_misc = word_t'(i_ring_head[c]);
-        hit_misc = 1'b1;
-      end
-      if (rd_addr == ring_addr(addr_t'(c), RING_TAIL)) begin
-        grp_misc = word_t'(ring_tail_r[c]);
-        hit_misc = 1'b1;
-      end
-      if (rd_addr == ring_addr(addr_t'(c), RING_CTRL)) begin
-        grp_misc = word_t'(ring_en_r[c]);
-        hit_misc = 1'b1;
-      end
-      if (rd_addr == ring_addr(addr_t'(c), RING_STATUS)) begin
-        grp_misc = word_t'(i_ring_state[c]);
-        hit_misc = 1'b1;
-      end
     end
   end
 
@@ -559,8 +491,8 @@ module tba_regs
   end
 
   // Groups never hit together and read 0 without a hit
-  assign rd_data          = grp_misc | tbl_rd_data | cnt_rd_data | grp_meter;
-  assign rd_hit           = hit_misc || tbl_rd_hit || cnt_rd_hit || hit_meter;
+  assign rd_data          = grp_misc | tbl_rd_data | cnt_rd_data | grp_meter | i_page_rd_data;
+  assign rd_hit           = hit_misc || tbl_rd_hit || cnt_rd_hit || hit_meter || page_rd_hit;
 
   // OUTPUTS
   assign o_cfg            = frame_r;
@@ -569,33 +501,28 @@ module tba_regs
   assign o_desc_lead      = desc_lead_r;
   assign o_sfn_init       = sfn_init_r;
   assign o_relock         = relock_r;
-  assign o_ring_en        = ring_en_r;
-  assign o_ring_abort     = ring_abort_r;
-  assign o_ring_tail      = ring_tail_r;
-  assign o_ring_tail_wr   = tail_wr_r;
   assign o_meter_clr_peak = clr_peak_r;
   assign o_meter_clr_clip = clr_clip_r;
-
-  for (genvar c = 0; c < N_CAR; c++) begin : g_ring_cfg
-    assign o_ring_cfg[c].base = {ring_hi_r[c], ring_lo_r[c]};
-    assign o_ring_cfg[c].size = ring_size_r[c];
-  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {hit_misc, tbl_rd_hit, cnt_rd_hit, hit_meter}
+      {hit_misc, tbl_rd_hit, cnt_rd_hit, hit_meter, page_rd_hit}
   ));
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {core_wr_ok, tbl_wr_ok, cnt_wr_ok}
+      {core_wr_ok, tbl_wr_ok, cnt_wr_ok, page_wr_ok}
   ));
   a_commit_clears :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit && !(wr_fire && wr_addr == REG_CTRL) |=> !commit_req_r);
-  a_ring_lo_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_lo_r[0][5:0] == '0 && ring_lo_r[1][5:0] == '0);
+  a_page_read_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_page_rd_hit |-> i_page_rd_data == '0);
+  a_page_write_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_fire && i_page_wr_ok |-> page_wr_sel);
+  a_page_read_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_page_rd_hit |-> page_rd_sel);
   a_advance_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) advance_r <= ADVANCE_LIMIT);
 `endif

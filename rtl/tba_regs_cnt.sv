@@ -5,43 +5,40 @@ module tba_regs_cnt
 #(
     parameter int unsigned COUNTER_W = 32
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_wr_fire,
-    input  addr_t                      i_wr_addr,
-    input  word_t                      i_wr_data,
-    input  strb_t                      i_wr_strb,
-    output logic                       o_wr_ok,
-    input  addr_t                      i_rd_addr,
-    output word_t                      o_rd_data,
-    output logic                       o_rd_hit,
-    input  logic                       i_commit,
-    input  logic                       i_locked,
-    input  logic  [    N_CAR-1:0][1:0] i_ring_state,
-    input  evt_t  [N_EVT_SRC-1:0]      i_evt,
-    output logic                       o_irq
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_wr_fire,
+    input  addr_t                 i_wr_addr,
+    input  word_t                 i_wr_data,
+    input  strb_t                 i_wr_strb,
+    output logic                  o_wr_ok,
+    input  addr_t                 i_rd_addr,
+    output word_t                 o_rd_data,
+    output logic                  o_rd_hit,
+    input  logic                  i_commit,
+    input  logic                  i_locked,
+    input  logic  [          1:0] i_page_irq,
+    input  evt_t  [N_EVT_SRC-1:0] i_evt,
+    output logic                  o_irq
 );
 
   // INTERRUPT SOURCES
   logic [N_IRQ-1:0] irq_set;
   logic locked_r;
-  logic [N_CAR-1:0][1:0] ring_state_r;
 
   always_comb begin
     irq_set                 = '0;
     irq_set[IRQ_COMMIT]     = i_commit;
     irq_set[IRQ_LOCKED]     = i_locked && !locked_r;
-    irq_set[IRQ_RING0_IDLE] = (ring_state_r[0] == RING_ABORTING) && (i_ring_state[0] == RING_IDLE);
-    irq_set[IRQ_RING1_IDLE] = (ring_state_r[1] == RING_ABORTING) && (i_ring_state[1] == RING_IDLE);
+    irq_set[IRQ_RING0_IDLE] = i_page_irq[0];
+    irq_set[IRQ_RING1_IDLE] = i_page_irq[1];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ring_state_r <= '0;
-      locked_r     <= 1'b0;
+      locked_r <= 1'b0;
     end else begin
-      ring_state_r <= i_ring_state;
-      locked_r     <= i_locked;
+      locked_r <= i_locked;
     end
   end
 
@@ -69,12 +66,5 @@ module tba_regs_cnt
       .i_irq_set(irq_set),
       .o_irq    (o_irq)
   );
-
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  a_ring_state_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ring_state[0] != 2'd3 && i_ring_state[1] != 2'd3);
-`endif
 
 endmodule

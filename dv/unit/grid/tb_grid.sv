@@ -33,6 +33,7 @@ module tb_grid;
       .i_job_start_valid(job_valid),
       .i_job_start      (job),
       .o_job_start_ready(job_ready),
+      .i_rb_written     ('1),
       .o_bin_valid      (bin_valid),
       .o_bin            (bin),
       .o_bin_sop        (bin_sop),

@@ -49,6 +49,15 @@ module tb_regs;
   logic      [      N_ANT-1:0]                 clr_peak;
   logic      [      N_ANT-1:0]                 clr_clip;
   logic                                        irq;
+  logic                                        page_wr_fire;
+  logic      [AXIL_ADDR_W-1:0]                 page_wr_addr;
+  logic      [           31:0]                 page_wr_data;
+  logic      [            3:0]                 page_wr_strb;
+  logic                                        page_wr_ok;
+  logic      [AXIL_ADDR_W-1:0]                 page_rd_addr;
+  logic      [           31:0]                 page_rd_data;
+  logic                                        page_rd_hit;
+  logic      [            1:0]                 page_irq;
 
   // outputs of the small-counter copy
   logic                                        s_awready;
@@ -93,13 +102,15 @@ module tb_regs;
       .o_desc_lead     (desc_lead),
       .o_sfn_init      (sfn_init),
       .o_relock        (relock),
-      .o_ring_cfg      (ring_cfg),
-      .o_ring_en       (ring_en),
-      .o_ring_abort    (ring_abort),
-      .o_ring_tail     (ring_tail),
-      .o_ring_tail_wr  (ring_tail_wr),
-      .i_ring_head     (ring_head),
-      .i_ring_state    (ring_state),
+      .o_page_wr_fire  (page_wr_fire),
+      .o_page_wr_addr  (page_wr_addr),
+      .o_page_wr_data  (page_wr_data),
+      .o_page_wr_strb  (page_wr_strb),
+      .i_page_wr_ok    (page_wr_ok),
+      .o_page_rd_addr  (page_rd_addr),
+      .i_page_rd_data  (page_rd_data),
+      .i_page_rd_hit   (page_rd_hit),
+      .i_page_irq      (page_irq),
       .i_locked        (locked),
       .i_flush_busy    (flush_busy),
       .i_out_time      (out_time),
@@ -109,6 +120,28 @@ module tb_regs;
       .o_meter_clr_peak(clr_peak),
       .o_meter_clr_clip(clr_clip),
       .o_irq           (irq)
+  );
+
+  // ring registers in the page of the register file
+  tba_dma_regs u_ring (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_page_wr_fire(page_wr_fire),
+      .i_page_wr_addr(page_wr_addr),
+      .i_page_wr_data(page_wr_data),
+      .i_page_wr_strb(page_wr_strb),
+      .o_page_wr_ok  (page_wr_ok),
+      .i_page_rd_addr(page_rd_addr),
+      .o_page_rd_data(page_rd_data),
+      .o_page_rd_hit (page_rd_hit),
+      .o_page_irq    (page_irq),
+      .o_ring_cfg    (ring_cfg),
+      .o_ring_en     (ring_en),
+      .o_ring_abort  (ring_abort),
+      .o_ring_tail   (ring_tail),
+      .o_ring_tail_wr(ring_tail_wr),
+      .i_ring_head   (ring_head),
+      .i_ring_state  (ring_state)
   );
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -144,13 +177,15 @@ module tb_regs;
       .o_desc_lead     (),
       .o_sfn_init      (),
       .o_relock        (),
-      .o_ring_cfg      (),
-      .o_ring_en       (),
-      .o_ring_abort    (),
-      .o_ring_tail     (),
-      .o_ring_tail_wr  (),
-      .i_ring_head     (ring_head),
-      .i_ring_state    (ring_state),
+      .o_page_wr_fire  (),
+      .o_page_wr_addr  (),
+      .o_page_wr_data  (),
+      .o_page_wr_strb  (),
+      .i_page_wr_ok    (1'b0),
+      .o_page_rd_addr  (),
+      .i_page_rd_data  ('0),
+      .i_page_rd_hit   (1'b0),
+      .i_page_irq      ('0),
       .i_locked        (locked),
       .i_flush_busy    (flush_busy),
       .i_out_time      (out_time),

@@ -30,6 +30,15 @@ module tb_regs_hdr;
   logic                   rready;
   logic [           31:0] rdata;
   logic [            1:0] rresp;
+  logic                   page_wr_fire;
+  logic [AXIL_ADDR_W-1:0] page_wr_addr;
+  logic [           31:0] page_wr_data;
+  logic [            3:0] page_wr_strb;
+  logic                   page_wr_ok;
+  logic [AXIL_ADDR_W-1:0] page_rd_addr;
+  logic [           31:0] page_rd_data;
+  logic                   page_rd_hit;
+  logic [            1:0] page_irq;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -65,13 +74,15 @@ module tb_regs_hdr;
       .o_desc_lead     (),
       .o_sfn_init      (),
       .o_relock        (),
-      .o_ring_cfg      (),
-      .o_ring_en       (),
-      .o_ring_abort    (),
-      .o_ring_tail     (),
-      .o_ring_tail_wr  (),
-      .i_ring_head     ('0),
-      .i_ring_state    ('0),
+      .o_page_wr_fire  (page_wr_fire),
+      .o_page_wr_addr  (page_wr_addr),
+      .o_page_wr_data  (page_wr_data),
+      .o_page_wr_strb  (page_wr_strb),
+      .i_page_wr_ok    (page_wr_ok),
+      .o_page_rd_addr  (page_rd_addr),
+      .i_page_rd_data  (page_rd_data),
+      .i_page_rd_hit   (page_rd_hit),
+      .i_page_irq      (page_irq),
       .i_locked        (1'b0),
       .i_flush_busy    (1'b0),
       .i_out_time      ('0),
@@ -81,6 +92,27 @@ module tb_regs_hdr;
       .o_meter_clr_peak(),
       .o_meter_clr_clip(),
       .o_irq           ()
+  );
+
+  tba_dma_regs u_ring (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_page_wr_fire(page_wr_fire),
+      .i_page_wr_addr(page_wr_addr),
+      .i_page_wr_data(page_wr_data),
+      .i_page_wr_strb(page_wr_strb),
+      .o_page_wr_ok  (page_wr_ok),
+      .i_page_rd_addr(page_rd_addr),
+      .o_page_rd_data(page_rd_data),
+      .o_page_rd_hit (page_rd_hit),
+      .o_page_irq    (page_irq),
+      .o_ring_cfg    (),
+      .o_ring_en     (),
+      .o_ring_abort  (),
+      .o_ring_tail   (),
+      .o_ring_tail_wr(),
+      .i_ring_head   ('0),
+      .i_ring_state  ('0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
