@@ -46,7 +46,8 @@ OPERATORS = [
 # A non-blocking assignment is no comparison
 ASSIGNMENT = re.compile(r"^\s*[A-Za-z_][\w.\[\]:+\-' ]*?\s*<=\s")
 
-CONTROL_UNITS = {"regs", "timer", "dma", "sched", "rx_regs", "rx_timer", "rxdma", "rxsched"}
+CONTROL_UNITS = {"regs", "timer", "dma", "sched", "rx_regs", "rx_timer", "rxdma", "rxsched",
+                 "fh_cdc", "fh_sym", "fh_regs"}
 CONTROL_WORDS = re.compile(r"valid|ready|state|count|busy|free|start|done|flush|lock|"
                            r"deadline|head|tail|ptr|phase|slot|seq|gate|sof|req|pending")
 SKIP = re.compile(r"^\s*(//|assert|a_\w+\s*:|`|import|localparam|parameter|module|input|"
@@ -54,8 +55,14 @@ SKIP = re.compile(r"^\s*(//|assert|a_\w+\s*:|`|import|localparam|parameter|modul
 
 
 def unit_of(path):
-    match = re.match(r"tba_(rx_[a-z]+|[a-z]+)", path.name)
+    match = re.match(r"tba_(rx_[a-z]+|fh_[a-z]+|[a-z]+)", path.name)
     return match.group(1) if match else None
+
+
+# Files that hold no unit of their own: packages, tops and the shared core,
+# and the RAM, delay, pool and synchronizer wrappers
+NOT_UNITS = (None, "pkg", "top", "ram", "delay", "pool", "rx_pkg", "rx_top", "fh_pkg", "fh_top",
+             "dl", "sync")
 
 
 def candidates():
@@ -63,7 +70,7 @@ def candidates():
     lines = []
     for path in sorted((ROOT / "rtl").glob("tba_*.sv")):
         unit = unit_of(path)
-        if unit in (None, "pkg", "top", "ram", "delay", "pool", "rx_pkg", "rx_top"):
+        if unit in NOT_UNITS:
             continue
         in_assert = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -91,7 +98,7 @@ def candidates():
     return lines
 
 
-def draw(count, seed, tests_by_unit, kind_only=None, unit_only=None):
+def draw(count, seed, tests_by_unit, kind_only=None, unit_only=None, build=ROOT / "build"):
     """Draw with shuf from a fixed random source, half control and half data lines.
 
     With kind_only every row is drawn from that class of lines, and with
@@ -99,7 +106,7 @@ def draw(count, seed, tests_by_unit, kind_only=None, unit_only=None):
     """
     units = set(unit_only.split(",")) if unit_only else None
     pool = [c for c in candidates() if not units or c[3] in units]
-    source = ROOT / "build" / "mutants" / "random_source.bin"
+    source = build / "mutants" / "random_source.bin"
     source.parent.mkdir(parents=True, exist_ok=True)
     block = hashlib.sha256(str(seed).encode()).digest()
     with open(source, "wb") as handle:
@@ -265,11 +272,13 @@ def prove_equivalent(row, workdir, test):
     code and the last lines of its log.
     """
     module = test.split(":", 1)[1]
-    # The receive block's modules come with its own file list
+    # The receive block's and the fronthaul ingress's modules come with their
+    # own file lists
     listing = ROOT / "rtl" / "tba.f"
-    rx_listing = ROOT / "rtl" / "tba_rx.f"
-    if f"rtl/{module}.sv" in rx_listing.read_text().split():
-        listing = rx_listing
+    for other in ("tba_rx.f", "tba_fh.f"):
+        if f"rtl/{module}.sv" in (ROOT / "rtl" / other).read_text().split():
+            listing = ROOT / "rtl" / other
+            break
     files = [line.strip() for line in listing.read_text().splitlines() if line.strip()]
     gold = " ".join(str(ROOT / f) for f in files)
     gate = " ".join(str(workdir / f) for f in files)
@@ -443,6 +452,8 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--build", default="build",
+                          help="build folder, which holds the random source under mutants/")
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--append", action="store_true",
                           help="add rows to the existing table from a new random source")
@@ -464,6 +475,8 @@ def main():
     check_cmd.add_argument("--write", action="store_true",
                            help="write the followed places into the table")
     run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--build", default="build",
+                         help="build folder, which holds the mutated copies under mutants/")
     run_cmd.add_argument("--sim-cmd", required=True)
     run_cmd.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_cmd.add_argument("--waived", default="dv/mutants/waived.txt")
@@ -484,7 +497,7 @@ def main():
         if not args.append:
             if TABLE.exists():
                 raise SystemExit("the table exists; later draws only add rows (--append)")
-            table = draw(args.count, 7411, tests)
+            table = draw(args.count, 7411, tests, build=ROOT / args.build)
             TABLE.parent.mkdir(parents=True, exist_ok=True)
             with open(TABLE, "w", newline="") as handle:
                 writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
@@ -496,12 +509,21 @@ def main():
         taken = {(r["file"], r["line"]) for r in existing}
         last = max(int(r["id"][1:]) for r in existing)
         seed = 7411 + last
-        fresh = [r for r in draw(args.count * 4, seed, tests, args.kind, args.unit)
-                 if (r["file"], str(r["line"])) not in taken][:args.count]
+        drawn = [r for r in draw(args.count * 4, seed, tests, args.kind, args.unit,
+                                 ROOT / args.build)
+                 if (r["file"], str(r["line"])) not in taken]
+        if args.kind:
+            fresh = drawn[:args.count]
+        else:
+            # The oversized draw holds its control rows first, so each class
+            # is cut to its own share
+            fresh = ([r for r in drawn if r["kind"] == "control"][:args.count // 2]
+                     + [r for r in drawn if r["kind"] == "data"][:args.count - args.count // 2])
         for offset, row in enumerate(fresh, start=1):
             row["id"] = f"M{last + offset:02d}"
+        ending = "\r\n" if b"\r\n" in TABLE.read_bytes() else "\n"
         with open(TABLE, "a", newline="") as handle:
-            writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+            writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator=ending)
             writer.writerows(fresh)
         print(f"{len(fresh)} mutants added to {TABLE.relative_to(ROOT)}")
         return 0
@@ -514,7 +536,7 @@ def main():
             if line.strip() and not line.startswith("#"):
                 key, _, reason = line.partition(" ")
                 waived[key] = reason
-    outdir = ROOT / "build" / "mutants"
+    outdir = ROOT / args.build / "mutants"
     if args.run_as:
         outdir = outdir / re.sub(r"\W+", "_", args.run_as)
     outdir.mkdir(parents=True, exist_ok=True)
