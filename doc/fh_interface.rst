@@ -153,7 +153,7 @@ Step  Condition                                                                 
 9     PC_ID matches no valid eAxC table entry                                     FH_UNKNOWN
 10    dataDirection, payloadVersion, filterIndex, subframeId, slotId or symbolId  FH_FORMAT
       out of range, or symbolId 12 or 13 in an extended-CP subframe of the
-      stream's carrier
+      stream's carrier (see Binding for the bank that decides)
 11    the tag names no transmitted symbol                                         FH_NOT_TX
 12    the tag is early, or late, against the stream's slot                        FH_EARLY, FH_LATE
 13    in the first failing section: a field out of range, an unsupported width    FH_FORMAT,
@@ -170,12 +170,21 @@ slot, and every other frame leaves the slot's written mask as it found it.
 A frame whose outcome is step 10 to 15 has its SEQ_ID checked: if the
 stream has an expected number and SEQ_ID differs from it, FH_SEQUENCE counts
 one. Either way the expected number becomes SEQ_ID + 1 mod 256. A stream has
-no expected number after a reset, after a write to its eAxC table entry and
-after FH_CTRL.ENABLE rises. The sequence check never drops a frame.
+no expected number after a reset of the core side (``i_rst_n``), after a
+write to its eAxC table entry and after FH_CTRL.ENABLE rises. A reset of the
+stream side alone keeps the expected numbers. The sequence check never drops a frame.
 
 A PRB of a frame on time whose written bit is already set, or that appeared
 earlier in the same frame, is not written again and counts one in
-FH_DUPLICATE. The frame still commits.
+FH_DUPLICATE when it is refused, whether or not the frame commits later. A
+frame whose only fault is such PRBs commits. A PRB refused because its
+symbol is sealed, done or in error is no duplicate.
+
+Within one section the checks go in byte order: a section header that does
+not fit in the payload makes the frame corrupt, then the header's fields
+are checked (FH_FORMAT), then PRBs running past the payload make it corrupt.
+PRBs of a failing frame that came before its fault are written into the slot
+but never marked written.
 
 Symbols and the reception window
 --------------------------------
@@ -194,7 +203,10 @@ time: from the slot's free, or the symbol's arrival if that is later, to the
 slot's next free, it serves the oldest open symbol of its carrier that has
 not had its grid done or grid error for that stream. The slot frees when the
 IFFT has read the grid, when the symbol's job turns zero, and at a relock
-flush. While a grid waits to be read, the slot is bound to nothing.
+flush. While a grid waits to be read, the slot is bound to nothing. A
+symbol whose job turns zero before its grid done or grid error is over for
+that stream: it gets no report, and its slot frees and binds to the next
+symbol.
 
 A frame is matched by its eAxC, which gives the stream, and by its tag
 (frameId, subframeId, symbolId) against the stream's reference symbol,
@@ -204,11 +216,19 @@ the last flush. Tags compare exactly. Order uses frameId modulo 256: tag a
 is ahead of tag b when (a.frameId - b.frameId) mod 256 is 1 to 127, or the
 frameIds are equal and (subframeId, symbolId) of a is greater.
 
-- Not transmitted: under the frame bank in force when the header is checked,
-  the stream's carrier is disabled, or the tag's subframe is uplink, or it is
-  special and the symbol does not start inside DwPTS (symbol k of a
-  normal-CP subframe starts at 2,192 k + 16 Ts for k of 1 or more and at 0
-  for k = 0, of an extended-CP subframe at 2,560 k Ts).
+- A tag equal to the tag of an open symbol of the stream's carrier names a
+  transmitted symbol with that symbol's own CP type, so it is never a
+  format fault of symbolId 12 or 13 and never not transmitted. The frame
+  bank changes LOOKAHEAD before a frame's output start, inside the window of
+  the previous frame's last symbols, and this keeps such frames on time.
+- Not transmitted: any other tag for which, under the frame bank in force
+  when the header is checked, the stream's carrier is disabled, or the tag's
+  subframe is uplink, or it is special and the symbol does not start inside
+  DwPTS (symbol k of a normal-CP subframe starts at 2,192 k Ts, plus 16 Ts
+  for k of 1 to 7 and 32 Ts for k of 8 to 13, since symbols 0 and 7 have the
+  long CP; symbol k of an extended-CP subframe starts at 2,560 k Ts).
+  Under that bank too, symbolId 12 or 13 of an extended-CP subframe is a
+  format fault (step 10).
 - On time: the tag equals the bound symbol's tag and that symbol is not
   sealed.
 - Early: there is no reference symbol, or the tag is ahead of it, or it
@@ -290,7 +310,8 @@ margin of more than two.
 
 An overflow can only come from a stream beyond the specified rate. The beat
 that finds the FIFO full and the rest of its frame are dropped, a cut mark
-follows as soon as there is room, and the frame commits nothing. FH_OVERFLOW
+follows as soon as there is room, and the frame commits nothing. Frames that
+start while the mark waits for room are lost and counted nowhere. FH_OVERFLOW
 counts one for each cut mark, and IRQ_STATUS bit 16 is set.
 
 Resets
@@ -301,10 +322,14 @@ the rest of the block. Each reset must stay asserted for at least 8 cycles
 of the slower clock. Each side learns of the other side's reset through a
 synchronizer.
 
-- No beat is taken while either reset is asserted, or in the few cycles
-  until each side has seen the other's reset end.
+- No beat is taken while either reset is asserted. After the later of the
+  two resets ends, each side waits until it has seen the other side run,
+  which takes at most 8 cycles of each clock. A frame whose first beat comes
+  before that is dropped whole and not counted.
 - While either reset is asserted, the FIFO's pointers on both sides are held
-  at zero, so they never disagree after a reset of one side.
+  at zero, so they never disagree after a reset of one side. The side that
+  is not in reset learns of the other side's reset two or three of its own
+  cycles after it starts, and stops taking or reading beats from then on.
 - A frame cut by a reset of the stream side reaches the core side as a cut
   mark and counts in FH_CORRUPT. A frame cut by a reset of the core side is
   lost with the core side's state.
@@ -313,10 +338,10 @@ synchronizer.
   the core side alone, the stream side keeps track of frame boundaries and
   takes the first frame that starts after both sides see both resets ended.
 
-A beat in the first ``i_fh_clk`` cycle after ``i_fh_rst_n`` ends, with the
-core side running, is a frame start and is taken if the core side saw the
-reset end. The interface specification of ``tba_top`` gives the rest of the
-core reset.
+A frame that starts in the first ``i_fh_clk`` cycle after a reset ends is
+therefore dropped, and the first frame that starts 8 cycles of each clock
+after the reset is taken. The interface specification of ``tba_top`` gives
+the rest of the core reset.
 
 Flush and disable
 -----------------
@@ -337,9 +362,10 @@ Registers
 The common registers keep their offsets and meaning. In the fronthaul build
 ``ID`` reads 0x54424146, where the DMA build reads 0x54424131, so bits [7:0]
 tell software which ingress it has. The fronthaul page replaces the ring
-registers at 0x100 to 0x17F. Words of the page not listed here, and every
-ring register, answer SLVERR. In the DMA build, the words of this page that
-are not ring registers answer SLVERR. ``DESC_LEAD`` keeps its register and
+registers at 0x100 to 0x17F, so the ring registers do not exist in this
+build. Every word of 0x100 to 0x17F not listed below answers SLVERR, and so
+does a write to a read-only word. In the DMA build, the words of this page
+that are not ring registers answer SLVERR. ``DESC_LEAD`` keeps its register and
 has no effect. IRQ_STATUS bits 15 and 16, the ring-idle bits of the DMA
 build, are FH_MISSING and FH_OVERFLOW set bits here, and IRQ_ENABLE bits 15
 and 16 enable them.
