@@ -37,13 +37,15 @@ SYN_SUMMARY = grep -E "FLOW-040|FLOW-041|FLOW-042|FLOW-046|Error" $(SYN_OUT)/syn
 # Makefile instantiates the rules with $(eval $(FLOW_RULES)).
 FLOW_DIR       = $(BUILD)/flow
 FLOW_UNITS    ?= tba_fft tba_grid tba_cfr tba_cpw tba_mix tba_pool tba_sched tba_dma \
-                 tba_regs tba_timer tba_duc tba_dac
+                 tba_dma_regs tba_regs tba_timer tba_duc tba_dac
 # The receive block's units, read from the receive block's file list
 FLOW_RX_UNITS ?= tba_rx_regs tba_rx_timer tba_adc tba_ddc tba_rxwin tba_prach_occ tba_prach \
                  tba_rxsched tba_rxfft tba_rxpack tba_rxdma tba_rx_pool
-FLOW_ALL_UNITS = $(FLOW_UNITS) $(FLOW_RX_UNITS)
-FLOW_TOPS      = tba_top tba_rx_top
-flow_list      = $(if $(filter $(FLOW_RX_UNITS) tba_rx_top,$(1)),$(RX_RTL_LIST),$(RTL_LIST))
+# The fronthaul build's own units, read from its file list
+FLOW_FH_UNITS ?= tba_fh_cdc tba_fh_parse tba_fh_prb tba_fh_sym tba_fh_regs
+FLOW_ALL_UNITS = $(FLOW_UNITS) $(FLOW_FH_UNITS) $(FLOW_RX_UNITS)
+FLOW_TOPS      = tba_top tba_fh_top tba_rx_top
+flow_list      = $(if $(filter $(FLOW_RX_UNITS) tba_rx_top,$(1)),$(RX_RTL_LIST),$(if $(filter $(FLOW_FH_UNITS) tba_fh_top,$(1)),$(FH_RTL_LIST),$(RTL_LIST)))
 FLOW_LIB_DIR   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 FLOW_CELL_LIBS = $(addprefix $(FLOW_LIB_DIR)/,asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -73,7 +75,7 @@ FLOW_CELL_VERILOG = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 define FLOW_RULES
 .PHONY: flow-check-home pnr equiv equiv-synth gatesim gatesim-top \
-        pnr-rx equiv-rx \
+        pnr-rx equiv-rx pnr-fh equiv-fh \
         $(addprefix synth-,$(FLOW_ALL_UNITS) $(FLOW_TOPS)) $(addprefix pnr-,$(FLOW_ALL_UNITS)) \
         $(addprefix equiv-,$(FLOW_ALL_UNITS)) $(addprefix equiv-synth-,$(FLOW_ALL_UNITS) $(FLOW_TOPS))
 
@@ -102,6 +104,7 @@ $(addprefix pnr-,$(FLOW_ALL_UNITS)): pnr-%: synth-%
 
 pnr: $$(addprefix pnr-,$$(FLOW_ALL_UNITS))
 pnr-rx: $$(addprefix pnr-,$$(FLOW_RX_UNITS))
+pnr-fh: $$(addprefix pnr-,$$(FLOW_FH_UNITS))
 
 # Routed netlist against the RTL (run after pnr-UNIT)
 $(addprefix equiv-,$(FLOW_ALL_UNITS)): equiv-%:
@@ -112,6 +115,7 @@ $(addprefix equiv-,$(FLOW_ALL_UNITS)): equiv-%:
 
 equiv: $$(addprefix equiv-,$$(FLOW_ALL_UNITS))
 equiv-rx: $$(addprefix equiv-,$$(FLOW_RX_UNITS))
+equiv-fh: $$(addprefix equiv-,$$(FLOW_FH_UNITS))
 
 # Synthesized netlist against the RTL
 $(addprefix equiv-synth-,$(FLOW_ALL_UNITS) $(FLOW_TOPS)): equiv-synth-%: synth-%
@@ -179,4 +183,41 @@ gatesim-rx-top: synth-tba_rx_top
 	    $$(FLOW_RX_GATE_TOP_RUN) > $$(FLOW_DIR)/gatesim-rx/top.log 2>&1 || { cat $$(FLOW_DIR)/gatesim-rx/top.log; exit 1; }
 	@cat $$(FLOW_DIR)/gatesim-rx/top.log
 	@grep -q "^PASS .* $$(FLOW_RX_GATE_TOP_RUN) " $$(FLOW_DIR)/gatesim-rx/top.log
+endef
+
+# Gate-level tests of the fronthaul build, on the netlist of synth-tba_fh_top:
+# the reset test (both resets from unknown state, then each alone), and the
+# top-level smoke run through the test runner with its model check. The
+# Makefile instantiates the rules with $(eval $(FLOW_FH_GATE_RULES)).
+FLOW_FH_GATE_LIST      = dv/gate/gate_fh_reset.f
+FLOW_FH_GATE_TOP       = tb_gate_fh_reset
+FLOW_FH_GATE_TOP_LIST  = dv/gate/gate_fh_top.f
+FLOW_FH_GATE_TOP_RUN   = tb_fh_top:smoke
+FLOW_FH_GATE_TIMEOUT  ?= 14400
+FLOW_FH_GATE_NETLIST  ?= $(FLOW_DIR)/unit/tba_fh_top/tba_fh_top.v
+FLOW_FH_GATE_SIM_CMD   = poppy sim --timescale 1ns/1ps $(SIM_ERRORS) -nospecify -f $(FLOW_FH_GATE_TOP_LIST) \
+                         --top {top} --seed {seed} {plusargs}
+
+define FLOW_FH_GATE_RULES
+.PHONY: gatesim-fh gatesim-fh-top
+
+# Synthesized fronthaul build from unknown state through each reset
+gatesim-fh: synth-tba_fh_top
+	@mkdir -p $$(FLOW_DIR)/gatesim-fh
+	TBA_CELL_VERILOG=$$(FLOW_CELL_VERILOG) TBA_GATE_NETLIST=$$(FLOW_FH_GATE_NETLIST) \
+	    poppy sim --timescale 1ns/1ps -nospecify -f $$(FLOW_FH_GATE_LIST) --top $$(FLOW_FH_GATE_TOP) --seed 1 \
+	    > $$(FLOW_DIR)/gatesim-fh/sim.log 2>&1 || { tail -n 30 $$(FLOW_DIR)/gatesim-fh/sim.log; exit 1; }
+	@grep -q "RESULT: PASS" $$(FLOW_DIR)/gatesim-fh/sim.log || { tail -n 30 $$(FLOW_DIR)/gatesim-fh/sim.log; exit 1; }
+	@sed -n '/^unknown data output bits at the end/,$$$$p' $$(FLOW_DIR)/gatesim-fh/sim.log
+
+# Synthesized fronthaul build in its top-level testbench, one run of the
+# list. A known issue of the RTL run does not excuse the netlist.
+gatesim-fh-top: synth-tba_fh_top
+	@mkdir -p $$(FLOW_DIR)/gatesim-fh
+	TBA_CELL_VERILOG=$$(abspath $$(FLOW_CELL_VERILOG)) TBA_GATE_NETLIST=$$(abspath $$(FLOW_FH_GATE_NETLIST)) \
+	    $$(PYTHON) dv/run_tests.py --sim template --label gate --out $$(FLOW_DIR)/gatesim-fh \
+	    --sim-cmd '$$(FLOW_FH_GATE_SIM_CMD)' --jobs 1 --timeout $$(FLOW_FH_GATE_TIMEOUT) \
+	    $$(FLOW_FH_GATE_TOP_RUN) > $$(FLOW_DIR)/gatesim-fh/top.log 2>&1 || { cat $$(FLOW_DIR)/gatesim-fh/top.log; exit 1; }
+	@cat $$(FLOW_DIR)/gatesim-fh/top.log
+	@grep -q "^PASS .* $$(FLOW_FH_GATE_TOP_RUN) " $$(FLOW_DIR)/gatesim-fh/top.log
 endef
