@@ -42,12 +42,20 @@ foreach line [split [read $handle] "\n"] {
   dict set limits $port $limit 1
 }
 close $handle
+
+# Clock ports carry no port delay
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
 set ports 0
 set without_min 0
 set without_max 0
 foreach bterm [[ord::get_db_block] getBTerms] {
   set name [$bterm getName]
-  if {$name eq "i_clk" || [$bterm getSigType] in {POWER GROUND}} {
+  if {$name in $clock_ports || [$bterm getSigType] in {POWER GROUND}} {
     continue
   }
   incr ports
