@@ -11,12 +11,15 @@ MODEL_LIST  := rtl/tba_models.f
 TOP         := tba_top
 VLT_WAIVERS := rtl/lint/verilator.vlt
 
-# The downlink block and the receive block are linted, elaborated and
-# synthesized apart, each from its own file list.
+# The downlink block's two builds (DMA and fronthaul ingress) and the receive
+# block are linted, elaborated and synthesized apart, each from its own file
+# list.
 RX_TOP      := tba_rx_top
 RX_RTL_LIST := rtl/tba_rx.f
-BLOCKS      := $(TOP) $(RX_TOP)
-list_of      = $(if $(filter $(RX_TOP),$(1)),$(RX_RTL_LIST),$(RTL_LIST))
+FH_TOP      := tba_fh_top
+FH_RTL_LIST := rtl/tba_fh.f
+BLOCKS      := $(TOP) $(FH_TOP) $(RX_TOP)
+list_of      = $(if $(filter $(RX_TOP),$(1)),$(RX_RTL_LIST),$(if $(filter $(FH_TOP),$(1)),$(FH_RTL_LIST),$(RTL_LIST)))
 
 .PHONY: all ci regress timing20 rx-release lint lint-verilator lint-slang elab test test-sim test-verilator test-model \
         coverage formal synth pnr mutants clean
@@ -147,8 +150,8 @@ SYN_LIBS := $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.
 SYN_SDC  := syn/tba.sdc
 
 # Each block is synthesized alone and its storage counted against 1.1 Mbit:
-# the requirements' limit for the downlink block, and the receive block's own
-# budget. The report also splits the storage by unit and RAM wrapper from the
+# the requirements' limit for the downlink block, which holds for both of its
+# builds, and the receive block's own budget. The report also splits the storage by unit and RAM wrapper from the
 # netlist. It is written to a file first, so that its exit status is the
 # rule's.
 synth: $(addprefix synth-block-,$(BLOCKS))
@@ -169,6 +172,7 @@ synth-block-%:
 # IMPLEMENTATION (unit synthesis, layout, equivalence, gate-level tests; rules in tools/flow.mk)
 $(eval $(FLOW_RULES))
 $(eval $(FLOW_RX_GATE_RULES))
+$(eval $(FLOW_FH_GATE_RULES))
 
 clean:
 	rm -rf $(BUILD)

@@ -3,6 +3,7 @@
 // Package constants and register offsets serve several units and the C header
 lint_off -rule UNUSEDPARAM -file "*rtl/tba_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/tba_rx_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/tba_fh_pkg.sv"
 
 // The stream helpers take a whole stream number and return one field of it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tba_rx_pkg.sv" -match "*'s'*"
