@@ -84,7 +84,10 @@ module tba_fh_prb
   assign cr_answer = o_claim_valid && i_claim_ready;
   assign cr_grant = cr_answer && i_claim_write && (cr_item_r.kind == PRB_ITEM_PRB);
   assign cr_move = (cr_granted_r || cr_grant) && wr_free;
-  assign o_prb_ready = !cr_valid_r || (cr_granted_r && wr_free);
+  // The stage takes the next PRB in the cycle of its answer when the PRB
+  // leaves at once, so that claims answered two cycles after they show still
+  // follow each other every three cycles.
+  assign o_prb_ready = !cr_valid_r || ((cr_granted_r || cr_answer) && wr_free);
   assign cr_load = i_prb_valid && o_prb_ready && !i_flush;
 
   always_comb begin
@@ -193,7 +196,7 @@ module tba_fh_prb
   else $error("tba_fh_prb: RB %0d out of range", i_prb.rb);
 
   a_answer_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cr_grant |=> !o_claim_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cr_grant && !cr_load |=> !o_claim_valid)
   else $error("tba_fh_prb: claim still shown after its grant");
 `endif
 
