@@ -14,6 +14,7 @@ class tba_env;
   bit                 end_at_middle;   // RB ranges end at RB N / 2, which spans DC for odd N
   int                 n_valid_in_reset;
   tba_coverage        cov;
+  bit [31:0]          block_id = tba_pkg::BLOCK_ID;  // ID of the build under test
 
   function new(virtual tba_ctl_if ctl, virtual tba_axil_if axil, virtual tba_axi_if axi);
     this.ctl = ctl;
@@ -111,7 +112,7 @@ class tba_env;
     @(negedge ctl.clk);
     bus.idle();
     bus.busy = 0;
-    if (id != tba_pkg::BLOCK_ID) error($sformatf("REG_ID read in the first cycle after reset gave %h", id));
+    if (id != block_id) error($sformatf("REG_ID read in the first cycle after reset gave %h", id));
     else $display("[env] REG_ID read in the first cycle after reset: %h", id);
   endtask
 
@@ -195,7 +196,7 @@ class tba_env;
   task check_regs();
     bit [31:0] v;
     bus.rd(tba_pkg::REG_ID, v);
-    if (v != tba_pkg::BLOCK_ID) error($sformatf("REG_ID %h", v));
+    if (v != block_id) error($sformatf("REG_ID %h", v));
     bus.rd(tba_pkg::REG_STATUS, v);
     if (v[1:0] != 2'b01) error($sformatf("REG_STATUS %h, expected locked and no commit pending", v));
   endtask

@@ -122,7 +122,7 @@ class tba_ref_model;
     return 3;
   endfunction
 
-  function void match(tba_desc descs[$], int c);
+  virtual function void match(tba_desc descs[$], int c);
     int  k = 0;
     bit  have_l = 0;
     bit  restarted = 0;
