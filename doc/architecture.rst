@@ -10,24 +10,36 @@ and there is no clock crossing.
 .. code-block:: text
 
    AXI4-Lite --> tba_regs ---- frame bank, commands, counters ---- tba_timer <-- i_frame_pulse
-                                                                      | symbol records
+                    | page port, 0x100 to 0x17F                       | symbol records
+              tba_dma_regs (ring registers)                           |
+                |                                                     |
    AXI4 <==> tba_dma ==> tba_grid ==> tba_fft ==> page pool ==> tba_cpw --> tba_duc --> tba_mix --> tba_cfr --> tba_dac --> DAC ports
                 ^           ^            ^           ^             ^
                 +-----------+----------- tba_sched --+-------------+
 
+   tba_top = tba_dma + tba_dma_regs + tba_dl_core (every other unit)
+
 Unit interfaces
 ---------------
 
-Every unit's ports are fixed in ``tba_top`` and every record, job and beat
-type in ``tba_pkg``. The front end hands work along as records and jobs with
-valid and ready. The back end from ``tba_cpw`` to the DAC port runs at a fixed
-rate without flow control, and each unit there has a fixed latency constant in
-the package.
+The shared units, from the register file to the DAC ports, sit in one core
+module, ``tba_dl_core``, and their ports are fixed there. Every record, job
+and beat type is in ``tba_pkg``. ``tba_top`` holds ``tba_dma``, its ring
+registers in ``tba_dma_regs`` and the core. The fronthaul build puts a split
+7.1 ingress around the same core, as described in "Touba-LPHY fronthaul build
+architecture" (``doc/fh_architecture.rst``). The front end hands work along
+as records and jobs with valid and ready. The back end from ``tba_cpw`` to
+the DAC port runs at a fixed rate without flow control, and each unit there
+has a fixed latency constant in the package.
 
 =================  ====================  ==================================================
 From               To                    What
 =================  ====================  ==================================================
 tba_regs           tba_cpw, tba_cfr      ``tbl_wr_t``, one table tap per cycle after every commit
+tba_regs           tba_dma_regs          page port: writes and read address of 0x100 to 0x17F
+tba_dma_regs       tba_regs              claim, read word and hit, two interrupt set bits
+tba_dma_regs       tba_dma               ring settings, enable, abort and tail writes, head and
+                                         state back
 tba_timer          tba_sched             ``sym_rec_t`` per carrier and symbol, at record time T
 tba_sched          tba_dma               ``dma_sym_t`` per transmitted symbol
 tba_dma            tba_sched             ``desc_res_t``, grid done and grid error per job

@@ -8,7 +8,9 @@ the window and pulse tables out of the frame bank onto a one-tap-per-cycle
 load was reviewed the same way from its specification alone, which gave the
 rows T1 to T4. Row H1 is a hang that the top-level stress runs found after
 those reviews. The receive block's plan was reviewed the same way against the
-requirements and the downlink plan, which gave the rows X1 to X5. Each row gives the failing case, its severity, the fix now in
+requirements and the downlink plan, which gave the rows X1 to X5. The fronthaul
+build's plan was reviewed the same way against the requirements and the
+downlink plan, which gave the rows F1 to F5. Each row gives the failing case, its severity, the fix now in
 the design or the reason for none, and the test or run that covers it. A row
 whose covering test does not exist yet says so.
 
@@ -394,3 +396,84 @@ whose covering test does not exist yet says so.
        error, slot published) and ``tb_rx_top:slverr_hdr`` (nothing
        published, ring in ERROR, restart), unit runs ``tb_rxdma:errors_s1``
        and ``errors_s2``
+   * - F1
+     - The unit sends nothing for symbol k of stream 0, whose slot has been
+       free since k - 1 was read. Frames of k + 1 arrive, match an open
+       symbol and land in the free slot, so k goes on air with k + 1's grid
+       and k + 1 reads zeros. A duplicate of an old frame after its slot
+       freed lands the same way and blocks k + 1's PRBs as duplicates.
+     - high
+     - Each stream's slot is bound to one symbol, the oldest open one
+       without a grid done or grid error, from its free to its next free. A
+       frame is matched against that symbol only: a later tag is early and
+       an earlier one late.
+     - top-level run ``tb_fh_top:err_time`` (a symbol with no frames, a zero
+       symbol and FH_MISSING, then early frames of the next, and a duplicate
+       of an old frame after its slot freed, FH_LATE and no write, every
+       sample against the model), unit runs
+       ``tb_fh_sym:f1_empty_symbol_then_early`` and ``early_late_wrap``, and
+       the bounded proof ``fh_sym`` (a grant only to a frame with the bound
+       symbol's tag)
+   * - F2
+     - The stream-side reset falls inside a frame's PRB. FIFO entries hold
+       only the beat, so the core side reads the next frame's headers and IQ
+       as the rest of the cut one and commits it, and the next frame is
+       lost with no counter. A FIFO overflow fails the same way, and
+       pointers reset on one side alone disagree.
+     - high
+     - Every entry carries a start-of-frame and a cut bit, a cut frame
+       commits nothing and is counted, the parser drops an unfinished frame
+       at the next start of frame, both pointer sets are held at zero while
+       either reset is asserted, and padding is accepted only in a
+       minimum-size frame.
+     - top-level runs ``tb_fh_top:resets`` (each reset alone in mid-frame,
+       the cut frame in FH_CORRUPT, a frame in the first stream cycle after
+       each reset dropped and uncounted, then a good frame of another stream
+       that commits) and ``tb_fh_top:overflow`` (FH_OVERFLOW and interrupt
+       bit 16, then a good frame of another stream that commits), unit runs
+       ``tb_fh_cdc:stream_reset``, ``core_reset``, ``both_resets``,
+       ``resets_min_fast``, ``resets_min_slow``, ``overflow_600`` and
+       ``resets_overflow``, ``tb_fh_parse:cut`` and ``sof_inside``, and the
+       bounded proof ``fh_cdc``
+   * - F3
+     - The eAxC table could change only with the ingress disabled, and a
+       disable cleared every mask and open symbol. Bringing up carrier 1
+       while carrier 0 is on air zeroed bins of carrier 0 jobs that had
+       already reported their grids, with no counter.
+     - high
+     - Filters and the eAxC table take effect for frames that start after
+       the write, with the ingress running. A disable only stops the intake.
+       A mask clears only at its slot's free, its job's zero or a flush.
+     - top-level runs ``tb_fh_top:bringup`` (carrier 1's eAxC entries
+       written while carrier 0 runs at full load, carrier 0 against the
+       model) and ``tb_fh_top:disable`` (a disable and re-enable in mid-frame
+       and a relock flush in mid-frame), unit run
+       ``tb_fh_sym:f3_job_zero_slot_free``, and the bounded proof ``fh_sym``
+       (a slot's mask stable from its grid done to its free)
+   * - F4
+     - A frame for symbol k is still arriving at k's seal. It commits
+       nothing but keeps writing PRBs into the slot, which holds the grid
+       reader's job load for up to 450 cycles, and at 10 Gb/s a write can
+       meet the read of its own RB.
+     - medium
+     - From the seal on the rest of any frame for the sealed symbol writes
+       nothing. No PRB is written into a slot after its grid done, grid error
+       or seal, and a seal's reports wait until the PRB unit has no granted
+       beat left.
+     - top-level run ``tb_fh_top:seal_cut`` (a frame cut by its seal at
+       156.25 and at 390.625 MHz, FH_LATE, zero symbols), unit run
+       ``tb_fh_sym:sealcut``, the bounded proof ``fh_sym`` (no grant after a
+       seal, grid done or grid error), and the grid store's write-after-start
+       assertion in every run
+   * - F5
+     - Only the gray pointers and the reset synchronizers were named as
+       crossings. The 76-bit entries, written on the stream clock and read
+       into core registers, would be cut by clock groups, so a layout could
+       give them more than a core period, unseen by any simulation.
+     - medium
+     - The FIFO array sits in a two-clock flop wrapper, and the entry paths
+       are bounded to one core period by a maximum delay like the pointers
+       and the reset levels.
+     - the constraints' fronthaul clock section, and the layout of
+       ``tba_fh_cdc`` with the maximum-delay paths reported at both corners
+       (``make pnr-tba_fh_cdc``); see the known issues for its state

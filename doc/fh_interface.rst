@@ -31,9 +31,9 @@ There is no TREADY. A MAC's receive path cannot pause, so the block takes a
 beat in every ``i_fh_clk`` cycle with ``i_fh_tvalid`` high, except while
 either reset is asserted. Byte 0 of a frame is ``i_fh_tdata[7:0]`` of its
 first beat. Every beat but the last has all eight TKEEP bits set, and the
-last beat's TKEEP is a run of ones from bit 0. A frame that breaks either
-rule is corrupt. The MAC has removed the preamble and the FCS. Beats of one
-frame may have idle cycles between them.
+last beat's TKEEP is a run of one to eight ones from bit 0. A frame that
+breaks either rule is corrupt. The MAC has removed the preamble and the
+FCS. Beats of one frame may have idle cycles between them.
 
 The stream clock is 156.25 MHz for 10 Gb/s Ethernet and 390.625 MHz for
 25 Gb/s, and may be anything up to 402.84 MHz. Between two frames the line

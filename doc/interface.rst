@@ -7,6 +7,11 @@ logic runs on one clock, ``i_clk`` at 491.52 MHz, with one synchronous
 active-low reset, ``i_rst_n``. A 30.72 Msps sample (Ts) lasts exactly 16
 cycles and a 122.88 Msps sample 4 cycles.
 
+The block has two builds. ``tba_top``, specified here, reads the grids from
+DDR through its AXI4 master. ``tba_fh_top`` takes them from a fronthaul
+stream instead, and the "Touba-LPHY fronthaul build interface
+specification" gives what differs.
+
 Streams are numbered s = 2a + c for antenna a (0 to 3) and carrier c (0 or 1).
 Frames, symbols and cyclic prefixes follow 3GPP TS 36.211. This document gives
 every rule that is visible at the ports and registers. Where two requests can

@@ -12,7 +12,8 @@ Module                  Role
 ``tba_grid``            RAM port arbitration, busy
 ``tba_grid_comp``       beat register, fit mask, RB assembly, rounding and saturation
                         lanes, two-word write FIFO
-``tba_grid_rd``         job queue, bin sequencer, RAM read, RE select, decode shift
+``tba_grid_rd``         job queue, bin sequencer, written-RB mask, RAM read, RE select,
+                        decode shift
 ``tba_grid_pkg``        slot addressing, and the compression rule that the receive
                         packer shares
 ======================  ================================================================
@@ -67,13 +68,33 @@ one word. ``o_wready`` is the registered "FIFO not full" and stays high in
 practice. An assertion checks that reads never come in consecutive cycles and
 that the FIFO never overflows.
 
+Written-RB mask
+~~~~~~~~~~~~~~~
+
+The store also takes a written mask of 100 bits per stream
+(``i_rb_written``). The reader latches the mask of the job's stream at the
+job's load, so a mask that changes while the job runs has no effect on it.
+An RB whose bit is clear is flagged zero like an RB outside the job's range,
+and all its bins read as zero. Its RAM read is still issued, so the port sees
+the same reads with or without a mask and the arbitration above is
+unchanged. The latched mask is 128 bits wide, one bit for every value of the
+7-bit RB index, and the bits above RB 99 are forced to ones, so that only
+the range check decides there. The written bit is selected from the same
+registers as the RB counter, beside ``rb_cur`` rather than from it, which
+keeps its multiplexer off the path into the RAM address.
+
+The DMA build ties the mask to ones, because every RB of a DMA slot is
+written before its job starts. The fronthaul build drives it from
+``tba_fh_sym``, which keeps a slot's mask unchanged from its grid done to the
+slot's free.
+
 Storage
 ~~~~~~~
 
 The RAM holds 176,000 bits (800 x 220) in macros of 262,144 bits. The flops
 are the compressor's beat, RB and lane registers and its word FIFO (about
-1,700) and the reader's job, word and pipeline registers (about 500), as
-counted from the RTL.
+1,700) and the reader's job, word and pipeline registers (about 500) with the
+100 bits of the latched mask, as counted from the RTL.
 
 Verification
 ~~~~~~~~~~~~
@@ -97,3 +118,7 @@ within 2 x 2048 + 32 cycles of the second start. The dc_last test writes ranges 
 50, 99 and 6), with the last RB written last and the job offered in the
 cycle after its last beat, either on an idle reader or within 15 cycles of
 the previous job's end. All runs of ``tb_grid.tests`` pass in both simulators.
+The testbench ties the written mask to ones, as the DMA build does. RBs read
+as zero for a clear bit are checked in the fronthaul build's top-level runs
+(``tb_fh_top:sched_only`` sends only part of every symbol), whose model
+expects zeros wherever no PRB was written.
