@@ -130,8 +130,6 @@ module tba_fh_sym
   logic [N_STREAM-1:0]                  rep_err_r;
   logic [N_STREAM-1:0]                  rep_wait_r;  // seal report, waits for the PRB writes
   logic [N_STREAM-1:0][    SEQ_W-1:0]   rep_seq_r;
-  logic [N_STREAM-1:0]                  comp_r;  // completed by a commit, grid done to decide
-  logic [N_STREAM-1:0][    SEQ_W-1:0]   comp_seq_r;
 
   logic [N_STREAM-1:0]                  bound_pre;
   logic [N_STREAM-1:0]                  hold_pre;
@@ -141,7 +139,6 @@ module tba_fh_sym
   logic [N_STREAM-1:0]                  rep_wait_pre;
   logic [N_STREAM-1:0][    SEQ_W-1:0]   rep_seq_pre;
   logic [N_STREAM-1:0]                  decided;
-  logic [N_STREAM-1:0]                  comp_done;
   logic [N_STREAM-1:0]                  bound_nxt;
   logic [N_STREAM-1:0]                  hold_nxt;
   logic [N_STREAM-1:0][    SEQ_W-1:0]   seq_nxt;
@@ -150,7 +147,6 @@ module tba_fh_sym
   logic [N_STREAM-1:0]                  rep_err_nxt;
   logic [N_STREAM-1:0]                  rep_wait_nxt;
   logic [N_STREAM-1:0][    SEQ_W-1:0]   rep_seq_nxt;
-  logic [N_STREAM-1:0]                  comp_now;
   logic [N_STREAM-1:0]                  cand_valid;
   logic [N_STREAM-1:0][    SEQ_W-1:0]   cand_seq;
   logic [N_STREAM-1:0]                  free_ev;
@@ -201,7 +197,6 @@ module tba_fh_sym
       rep_err_pre[s]  = rep_err_r[s];
       rep_wait_pre[s] = rep_wait_r[s] && !released[s];
       rep_seq_pre[s]  = rep_seq_r[s];
-      comp_done[s]    = 1'b0;
       decided[s]      = 1'b0;
 
       for (int q = 0; q < N_SEQ; q++) begin
@@ -239,20 +234,6 @@ module tba_fh_sym
           if (own_seal && done) begin
             bound_pre[s] = 1'b0;
             hold_pre[s]  = 1'b1;
-          end
-        end else if (comp_r[s]) begin
-          comp_done[s] = 1'b1;
-          if (bound_r[s] && !free_ev[s] && (seq_r[s] == comp_seq_r[s])
-              && !fin_r[s][comp_seq_r[s]] && !sealed[car][comp_seq_r[s]]
-              && !(zero_hit && (zero_seq == comp_seq_r[s]))) begin
-            decided[s] = 1'b1;
-            fin_pre[s][comp_seq_r[s]] = 1'b1;
-            rep_pre[s]      = 1'b1;
-            rep_err_pre[s]  = 1'b0;
-            rep_wait_pre[s] = 1'b0;
-            rep_seq_pre[s]  = comp_seq_r[s];
-            bound_pre[s]    = 1'b0;
-            hold_pre[s]     = 1'b1;
           end
         end
       end
@@ -326,7 +307,7 @@ module tba_fh_sym
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
       .i_cfg          (i_cfg),
-      .i_hold         (frame_open_r || (comp_r != '0)),
+      .i_hold         (frame_open_r),
       .i_hdr_valid    (i_hdr_valid),
       .i_hdr          (i_hdr),
       .o_hdr_res_valid(vd_valid),
@@ -434,7 +415,7 @@ module tba_fh_sym
       logic ok;
       ok = 1'b1;
       for (int k = 0; k < CHUNK; k++) begin
-        if ((RB_W'(j * CHUNK + k) < frame_n_rb_r) && !mask_r[j*CHUNK+k]) ok = 1'b0;
+        ok = ok && (mask_r[j*CHUNK+k] || (RB_W'(j * CHUNK + k) >= frame_n_rb_r));
       end
       chunk_ok_r[j] <= ok;
     end
@@ -477,8 +458,10 @@ module tba_fh_sym
 
   // COMPLETION AT THE COMMIT
   // A commit that completes its symbol decides the grid done in the same
-  // cycle, so the next verdict sees the slot holding. Only when the stream's
-  // report slot is taken does it wait in comp_r.
+  // cycle, so the next verdict sees the slot holding. The stream's report
+  // slot is then free, since a slot binds the next symbol only once the
+  // previous one's report has gone; were it taken, the seal would still
+  // report the grid done.
   always_comb begin
     bound_nxt    = bound_pre;
     hold_nxt     = hold_pre;
@@ -487,10 +470,8 @@ module tba_fh_sym
     rep_err_nxt  = rep_err_pre;
     rep_wait_nxt = rep_wait_pre;
     rep_seq_nxt  = rep_seq_pre;
-    comp_now     = '0;
     for (int s = 0; s < N_STREAM; s++) begin
       if (complete && (frame_stream_r == STREAM_W'(s)) && !rep_r[s] && !decided[s]) begin
-        comp_now[s]              = 1'b1;
         fin_nxt[s][frame_seq_r]  = 1'b1;
         rep_nxt[s]               = 1'b1;
         rep_err_nxt[s]           = 1'b0;
@@ -505,15 +486,11 @@ module tba_fh_sym
   // WRITTEN MASKS
   logic [N_STREAM-1:0][MAX_RB-1:0] written_nxt;
   logic [N_STREAM-1:0]             any_nxt;
-  logic [N_STREAM-1:0]             comp_nxt;
-  logic [N_STREAM-1:0][ SEQ_W-1:0] comp_seq_nxt;
 
   always_comb begin
     for (int s = 0; s < N_STREAM; s++) begin
       written_nxt[s]  = written_r[s];
       any_nxt[s]      = any_r[s];
-      comp_nxt[s]     = comp_r[s] && !comp_done[s];
-      comp_seq_nxt[s] = comp_seq_r[s];
       if (free_ev[s] || i_flush) begin
         written_nxt[s] = '0;
         any_nxt[s]     = 1'b0;
@@ -521,11 +498,6 @@ module tba_fh_sym
         written_nxt[s] = mask_r;
         any_nxt[s]     = any_r[s] || granted_r;
       end
-      if (complete && (frame_stream_r == STREAM_W'(s)) && !comp_now[s]) begin
-        comp_nxt[s]     = 1'b1;
-        comp_seq_nxt[s] = frame_seq_r;
-      end
-      if (i_flush) comp_nxt[s] = 1'b0;
     end
   end
 
@@ -533,16 +505,10 @@ module tba_fh_sym
     if (!i_rst_n) begin
       written_r <= '0;
       any_r     <= '0;
-      comp_r    <= '0;
     end else begin
       written_r <= written_nxt;
       any_r     <= any_nxt;
-      comp_r    <= comp_nxt;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    comp_seq_r <= comp_seq_nxt;
   end
 
   assign o_rb_written = written_r;
@@ -656,7 +622,7 @@ module tba_fh_sym
   assign o_grid_err_valid  = err_valid_r;
   assign o_grid_err        = err_r;
   assign o_evt             = evt_r;
-  assign o_busy            = flushing || (rep_r != '0) || (comp_r != '0) || done_valid_r || err_valid_r;
+  assign o_busy            = flushing || (rep_r != '0) || done_valid_r || err_valid_r;
 
   // ASSERTIONS
   // The checked terms are built apart from the assertions, so that a proof

@@ -187,6 +187,13 @@ commit decides the grid done in its own cycle and moves the slot to hold, so
 the next verdict already sees the slot holding. If the stream's report slot
 is taken, the completion waits and queries are not captured meanwhile.
 
+An RB count above the grid's 100 cannot come from a valid register setting,
+but the unit takes it as the whole grid: the symbol completes when its 100
+RBs are written, and the verdict still returns the count as it came. The
+chunk test is written as an AND of terms rather than as an ``if``, so that
+an unknown bit shows as unknown in simulation instead of being taken as
+false (``tb_fh_sym:rb_above_grid``).
+
 Seal decisions and reports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

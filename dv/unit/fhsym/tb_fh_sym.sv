@@ -17,6 +17,7 @@ module tb_fh_sym;
   int unsigned n_sym_run;     // transmitted symbols per carrier
   int unsigned car_offset;    // carrier 1 start after carrier 0, cycles
   int unsigned ext_cp1;       // carrier 1 in extended CP
+  int unsigned nrb1;          // carrier 1's RB count, above 100 for the whole-grid rule
   int unsigned start_sf;      // first subframe, of SFN 255 so that frameId wraps
   int unsigned start_sym;
   int unsigned full_pct;      // stream symbols sent whole
@@ -106,6 +107,7 @@ module tb_fh_sym;
     if (!$value$plusargs("SYMS=%d", n_sym_run)) n_sym_run = 8;
     if (!$value$plusargs("OFFSET=%d", car_offset)) car_offset = 3000;
     if (!$value$plusargs("EXT=%d", ext_cp1)) ext_cp1 = 0;
+    if (!$value$plusargs("NRB1=%d", nrb1)) nrb1 = 50;
     if (!$value$plusargs("START_SF=%d", start_sf)) start_sf = 9;
     if (!$value$plusargs("START_SYM=%d", start_sym)) start_sym = 9;
     if (!$value$plusargs("FULL=%d", full_pct)) full_pct = 60;
@@ -148,7 +150,7 @@ module tb_fh_sym;
     c.dwpts_ext = 15'(DWPTS_EXT[dwpts_cfg % 10]);
     c.car_en = 2'b11;
     c.n_rb[0] = 7'd100;
-    c.n_rb[1] = 7'd50;
+    c.n_rb[1] = 7'(nrb1);
     c.cp_ext_mask[0] = '0;
     c.cp_ext_mask[1] = ext_cp1 != 0 ? '1 : 10'b00_0000_0010;
     return c;
@@ -446,7 +448,8 @@ module tb_fh_sym;
   endfunction
 
   function automatic bit complete(int s, int sym);
-    for (int rb = 0; rb < s_nrb[sym]; rb++) if (!wr[s][rb]) return 0;
+    // an RB count above the grid's 100 completes with the whole grid
+    for (int rb = 0; rb < s_nrb[sym] && rb < MAX_RB; rb++) if (!wr[s][rb]) return 0;
     return 1;
   endfunction
 
@@ -490,7 +493,7 @@ module tb_fh_sym;
         int n_frames;
         longint t_win;
         s = 2 * a + s_car[sym];
-        n_rb = s_nrb[sym];
+        n_rb = (s_nrb[sym] > MAX_RB) ? MAX_RB : s_nrb[sym];
         mode = $urandom_range(0, 99);
         for (int rb = 0; rb < n_rb; rb++) order.push_back(rb);
         order.shuffle();
