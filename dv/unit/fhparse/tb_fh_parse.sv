@@ -82,6 +82,7 @@ module tb_fh_parse;
     F_KEEP_MID,
     F_KEEP_LAST,
     F_SEQ_JUMP,
+    F_HDR_ONLY,      // exactly E + 4 bytes, fields_len only
     F_COUNT
   } fault_e;
 
@@ -957,6 +958,7 @@ module tb_fh_parse;
     int       max_prb = 6;
     int       verdict_pct = 15;  // frames with a verdict other than on time
     int       n_bad = 0;         // frames the builder could not make as asked
+    bit       hdr_only_rev = 1'b0;  // F_HDR_ONLY with an eCPRI header fault
 
     function int pick_n_rb();
       int counts[6] = '{6, 15, 25, 50, 75, 100};
@@ -1211,6 +1213,22 @@ module tb_fh_parse;
         F_TINY: begin
           f.len_force = $urandom_range(1, (f.vlan_tagged ? 18 : 14) + 3);
           f.intent = FH_CNT_CORRUPT;
+        end
+        F_HDR_ONLY: begin
+          // not short at step 4, so the address and eCPRI checks decide first
+          f.len_force = (f.vlan_tagged ? 18 : 14) + 4;
+          f.intent = FH_CNT_CORRUPT;
+          if (c.mac_check) begin
+            f.dst = c.mac ^ (48'd1 << $urandom_range(0, 47));
+            f.intent = FH_CNT_FILTERED;
+          end else if (hdr_only_rev) begin
+            case ($urandom_range(0, 2))
+              0: do f.revision = 4'($urandom()); while (f.revision == ECPRI_REVISION);
+              1: f.c_bit = 1'b1;
+              default: f.msg_type = 8'($urandom_range(1, 255));
+            endcase
+            f.intent = FH_CNT_UNSUPPORTED;
+          end
         end
         F_EBIT: begin
           f.e_bit = 1'b0;
@@ -1528,6 +1546,10 @@ module tb_fh_parse;
       end
       case (fault)
         F_MAC: c.mac_check = rep[0];
+        F_HDR_ONLY: begin
+          c.mac_check = (rep % 3 == 1);
+          hdr_only_rev = (rep % 3 == 2);
+        end
         F_VLAN_ID, F_VLAN_UNTAGGED, F_VLAN_TAGGED, F_ETYPE_TAG2: c.vlan_check = rep[0];
         F_EAXC_INVALID: begin
           c.eaxc_valid = '1;
@@ -1584,7 +1606,7 @@ module tb_fh_parse;
     function fault_e random_fault();
       fault_e fault;
       if ($urandom_range(0, 2) == 0) return F_NONE;
-      fault = fault_e'($urandom_range(1, F_COUNT - 1));
+      fault = fault_e'($urandom_range(1, F_SEQ_JUMP));
       if (fault == F_HUGE && $urandom_range(0, 3) != 0) fault = F_NONE;
       return fault;
     endfunction
@@ -1597,6 +1619,17 @@ module tb_fh_parse;
         set_cfg(cfg_for(fault, $urandom_range(0, 1)));
         send(new_frame(pcfg, fault));
       end
+    endfunction
+
+    // Cuts a frame to 1 to 8 bytes, too short for any header
+    function void one_beat(fh_frame f);
+      int len;
+      len = $urandom_range(1, 8);
+      f.keep_beat = -1;
+      f.user = 1'($urandom_range(0, 3) == 0);
+      while (f.bytes.size() > len) void'(f.bytes.pop_back());
+      f.fault = F_TINY;
+      f.intent = FH_CNT_CORRUPT;
     endfunction
 
     function fh_frame event_frame();
@@ -1631,17 +1664,23 @@ module tb_fh_parse;
     endfunction
 
     function void run_sof_inside(int n);
+      bit cut_open;
+      cut_open = 1'b0;
       for (int k = 0; k < n; k++) begin
         fh_frame f;
         fh_plan  p;
         int      nb;
         f = event_frame();
+        // a one-beat frame whose sof cuts the open one
+        if (cut_open && $urandom_range(0, 2) == 0) one_beat(f);
         nb = (f.bytes.size() + 7) / 8;
         p = new();
         // the frame after the last one abandoned brings its sof
+        cut_open = 1'b0;
         if (nb >= 2 && k < n - 1 && $urandom_range(0, 1)) begin
           p.kind = END_SOF;
           p.end_after = $urandom_range(1, nb - 1);
+          cut_open = 1'b1;
         end
         push_frame(f, p);
       end
@@ -1873,7 +1912,9 @@ module tb_fh_parse;
     case (test_name)
       "fields_eth": stim.run_faults('{F_NONE, F_MAC, F_VLAN_ID, F_VLAN_UNTAGGED, F_VLAN_TAGGED, F_ETYPE, F_ETYPE_TAG2}, n_run);
       "fields_ecpri": stim.run_faults('{F_REVISION, F_CBIT, F_MSGTYPE, F_RSV_BITS, F_EBIT, F_SUBSEQ, F_SEQ_JUMP}, n_run);
-      "fields_len": stim.run_faults('{F_P_SMALL, F_LEN_LONG, F_LEN_SHORT, F_PAD60, F_PAD_BAD, F_PAD_SHORT, F_HUGE, F_TINY}, n_run);
+      "fields_len":
+      stim.run_faults('{F_P_SMALL, F_LEN_LONG, F_LEN_SHORT, F_PAD60, F_PAD_BAD, F_PAD_SHORT, F_HUGE, F_TINY, F_HDR_ONLY},
+                      n_run);
       "fields_eaxc": stim.run_faults('{F_EAXC_UNKNOWN, F_EAXC_INVALID, F_EAXC_LOWEST, F_EAXC_MASKED}, n_run);
       "fields_app": stim.run_faults('{F_DIR, F_PVER, F_FILT, F_SUBFRAME, F_SLOT, F_SYMBOL, F_NOT_TX, F_EARLY, F_LATE, F_VFORMAT}, n_run);
       "fields_sect":
