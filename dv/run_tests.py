@@ -19,7 +19,7 @@ sys.path.insert(0, str(ROOT / "scripts"))
 from runlog import run_logged  # noqa: E402
 
 PASS_LINE = re.compile(r"^\s*RESULT: PASS\b", re.MULTILINE)
-TOP_FOLDERS = ("top", "rxtop")
+TOP_FOLDERS = ("top", "fhtop", "rxtop")
 
 
 # Words of a run list line: @post=, @stream= and @pre= name a check, a

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Merges the Verilator coverage data of every passing run, checks line and
-branch coverage of the RTL for each block and for both merged, and the test
-plan's functional bins."""
+branch coverage of the RTL for each block and for all of them merged, and the
+test plan's functional bins."""
 
 import argparse
 import concurrent.futures
@@ -18,17 +18,25 @@ NAME = re.compile(r"^  (\S+)\s*$")
 CLASS_PREFIX = "__vlAnonCG_"
 
 # Each block: its name, its RTL file list and its top-level testbench.
-# A testbench counts for the receive block when every RTL file it compiles is
-# in the receive block's list and at least one is not in the downlink's. It
-# counts for the downlink when the downlink's list holds every RTL file it
-# compiles and it does not count for the receive block, so the unit
-# testbenches of shared modules alone (tb_fft, tb_ram) are the downlink's.
-# Every point carries the instance path of its testbench, so the two blocks'
+# A testbench counts for the fronthaul build when it is that build's top-level
+# testbench or compiles any file of the ingress list. Its file list may name
+# other RTL files, since the top-level testbench shares the DMA build's
+# environment, but only modules it instantiates carry points, and those must
+# be in the fronthaul build's list. Of the others, a testbench counts for the
+# receive block when every RTL file it compiles is in the receive block's list
+# and at least one is not in the downlink's. It counts for the downlink when
+# the downlink's list holds every RTL file it compiles and it does not count
+# for the receive block, so the unit testbenches of shared modules alone
+# (tb_fft, tb_ram) are the downlink's.
+# Every point carries the instance path of its testbench, so the blocks'
 # points never overlap, and their sum is the merged figure.
 BLOCKS = (
     ("downlink", "rtl/tba.f", "tb_top"),
     ("receive", "rtl/tba_rx.f", "tb_rx_top"),
+    ("fronthaul", "rtl/tba_fh.f", "tb_fh_top"),
 )
+# RTL files of the fronthaul ingress alone, which mark its unit testbenches
+FH_INGRESS = "rtl/tba_fh_ingress.f"
 
 
 class ReportError(Exception):
@@ -133,18 +141,24 @@ def block_testbenches(root):
     """The block of every testbench, by the rule above BLOCKS."""
     lists = {name: design_files(read_flist(root, flist)) for name, flist, _ in BLOCKS}
     downlink, receive = lists["downlink"], lists["receive"]
+    ingress = design_files(read_flist(root, FH_INGRESS))
+    if not ingress:
+        raise ReportError(f"{FH_INGRESS} lists no RTL file")
+    fronthaul_top = next(top for name, _, top in BLOCKS if name == "fronthaul")
     owner = {}
     for flist in sorted(root.glob("dv/**/tb_*.f")):
         design = design_files(read_flist(root, str(flist.relative_to(root))))
         if not design:
             raise ReportError(f"testbench {flist.stem} compiles no RTL file")
-        if design <= receive and design - downlink:
+        if flist.stem == fronthaul_top or design & ingress:
+            owner[flist.stem] = "fronthaul"
+        elif design <= receive and design - downlink:
             owner[flist.stem] = "receive"
         elif design <= downlink:
             owner[flist.stem] = "downlink"
         else:
             stray = sorted(design - receive) if design - downlink else sorted(design - downlink)
-            raise ReportError(f"testbench {flist.stem} fits neither block, it compiles {', '.join(stray)}")
+            raise ReportError(f"testbench {flist.stem} fits no block, it compiles {', '.join(stray)}")
     for name, _, top in BLOCKS:
         if owner.get(top) != name:
             raise ReportError(f"the top-level testbench {top} does not count for the {name} block")
@@ -222,7 +236,7 @@ def report(args, root):
         raise ReportError(f"no coverage data under {args.data}")
     tops = sorted({path.parent.parent.name for path in files})
     print(f"coverage data: {len(files)} passing runs of {', '.join(tops)}")
-    for top in ("tb_top", "tb_rx_top"):
+    for _, _, top in BLOCKS:
         if top not in tops:
             raise ReportError(f"no passing run of {top} left coverage data")
     owner, lists = block_testbenches(root)
@@ -278,7 +292,7 @@ def report(args, root):
     if units is None or hier is None:
         raise ReportError("the coverage report has no hierarchy or design unit section")
     annotate = out / "annotate"
-    tool(["--annotate", str(annotate), "--filter-type", "line|branch", str(merged)])
+    annotate_sources(merged, annotate)
 
     result = code_coverage(args, root, totals, units)
     result |= block_coverage(args, out, files, owner, lists, totals)
@@ -286,6 +300,16 @@ def report(args, root):
     print(f"merged data in {merged}, annotated sources in {annotate}")
     print("RESULT: PASS" if result == 0 else "RESULT: FAIL")
     return result
+
+
+def annotate_sources(data, folder):
+    """Annotated sources of the line and of the branch points, one folder each.
+
+    The type filter is a wildcard pattern, not a regular expression, so one
+    pattern cannot name both types."""
+    for kind in ("line", "branch"):
+        (folder / kind).mkdir(parents=True, exist_ok=True)
+        tool(["--annotate", str(folder / kind), "--filter-type", kind, str(data)])
 
 
 def code_coverage(args, root, totals, units):
@@ -320,7 +344,7 @@ def code_coverage(args, root, totals, units):
             raise ReportError(f"no {kind} points in the merged data")
         percent = 100.0 * hit / total
         verdict = "met" if percent >= args.target else "missed"
-        print(f"RTL {kind} coverage, both blocks merged: {hit}/{total} = {percent:.1f} % "
+        print(f"RTL {kind} coverage, all blocks merged: {hit}/{total} = {percent:.1f} % "
               f"({verdict}, target {args.target:g} %)")
         if percent < args.target:
             result = 1
@@ -355,7 +379,7 @@ def block_coverage(args, out, files, owner, lists, totals):
                          if ("line" in kinds or "branch" in kinds) and unit.split("__")[0] not in modules)
         if outside:
             raise ReportError(f"line or branch points of the {name} block outside {flist}: " + ", ".join(outside))
-        tool(["--annotate", str(out / f"annotate_{name}"), "--filter-type", "line|branch", str(data)])
+        annotate_sources(data, out / f"annotate_{name}")
         for kind in ("line", "branch"):
             hit, total = block_totals[kind]
             if total == 0:
