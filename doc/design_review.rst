@@ -475,5 +475,8 @@ whose covering test does not exist yet says so.
        are bounded to one core period by a maximum delay like the pointers
        and the reset levels.
      - the constraints' fronthaul clock section, and the layout of
-       ``tba_fh_cdc`` with the maximum-delay paths reported at both corners
-       (``make pnr-tba_fh_cdc``); see the known issues for its state
+       ``tba_fh_cdc`` at both corners (``make pnr-tba_fh_cdc``), where the
+       crossing paths are timed in their own path group against the
+       2,034 ps bound, the worst at +1,499 ps at WC (an entry of the array
+       into a core register) and +1,869 ps from the core clock to the
+       stream clock

@@ -224,3 +224,55 @@ reason.
        starts, or the delay from an ADC port to the meters. The
        ``ring_stop`` and ``meters`` runs allow 1,000 cycles, any window start
        and 16 samples either side.
+   * - Fronthaul build not yet signed off
+     - ``tba_fh_top`` is on main with its unit and top-level runs, its
+       synthesis, layouts, equivalence checks and gate-level runs, and its
+       20-frame, TDD and 156.25 MHz release runs in the team's simulator.
+       Its release has not run in full: the whole release list in both
+       simulators (``make regress``, which also runs those frame-long runs
+       in Verilator, the ``_s2`` seeds and ``rb_change_wrap``), and the
+       downlink's 20-frame and relock runs on the moved core
+       (``make timing20``). ``VERSION`` stays 0x00010001 in both builds
+       until they have.
+   * - Fronthaul proofs bounded
+     - ``fh_cdc`` checks its properties to depth 30 of the global clock with
+       the core clock the faster one, which covers the first frames after a
+       bring-up but not a later reset or an overflow mark (its
+       ``cover_deep`` task, not run by default, reaches those at depth 52).
+       ``fh_sym`` checks to depth 14, which takes in the first commits. Its
+       induction needs invariants that the harness does not have, and the
+       ``pdr`` and ``free`` tasks of ``fh_cdc`` did not close in 40
+       minutes. Every property also runs as a concurrent assertion in the
+       unit runs, through the checkers bound to both units.
+   * - Stream resets shorter than the specified 8 cycles
+     - A core reset of one or two cycles during a bring-up can let the core
+       side read a stale FIFO entry (found by the ``fh_cdc`` proof with
+       short resets allowed). The specification asks for 8 cycles of the
+       slower clock, and the proof and the unit runs keep to that.
+   * - Overflow mark lost to a stream reset
+     - If the stream side is reset while an overflow cut mark waits for
+       room, the mark is lost, and the frame counts FH_CORRUPT instead of
+       FH_OVERFLOW. Only a stream beyond its specified rate overflows.
+   * - Fronthaul unit runs kept apart from races
+     - ``tb_fh_sym`` keeps its queries and claims a few cycles away from
+       seals, slot frees and zero notices, never overlaps a query with the
+       previous frame's END, and checks report and counter timing within
+       windows of 12 and 16 cycles. ``tb_fh_parse`` never flushes while a
+       query is outstanding. The proofs cover those cycles to their depth.
+   * - Fronthaul cases no run reaches
+     - No run saturates a fronthaul counter or counts and clears one in the
+       same cycle, sends minimum frames back to back through the whole
+       ingress at 402.84 MHz, loses frames while an overflow mark waits for
+       room, or ends a frame with a last beat without TKEEP bits (the unit
+       runs of the parser send the last). The top-level model counts
+       FH_DUPLICATE only in frames that commit, where the specification
+       counts a refused PRB whether or not its frame commits later. No run
+       sends a duplicate in a frame that then fails, so the two agree on
+       every run, but the model would be wrong on one.
+   * - Two-clock equivalence without the control rule
+     - ``tba_fh_cdc`` and ``tba_fh_top`` have two clocks, and their
+       equivalence jobs turn the control rule off, without which the check
+       ends with no verdict. Their pass lines say that glitches on clocks
+       and resets are not looked for; the crossing rests on the stream FIFO's
+       proof and unit runs.
+

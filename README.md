@@ -1,13 +1,19 @@
 # Touba-LPHY
 
 Touba-LPHY is an LTE low-PHY and digital front end for a four-antenna,
-two-carrier small-cell SoC, in two blocks on one 491.52 MHz clock.
+two-carrier small-cell SoC, in two blocks on one 491.52 MHz clock. The
+downlink block comes in two builds.
 
 - The downlink block `tba_top` fetches each OFDM symbol's frequency-domain
   grid from DDR, runs all eight carrier-antenna streams through one shared
   2048-point IFFT, adds the cyclic prefix with windowing, interpolates to
   122.88 Msps, mixes each carrier to its offset, cancels peaks and drives four
   DAC sample ports.
+- The downlink block's fronthaul build `tba_fh_top` takes each symbol's grid
+  from a split 7.1 fronthaul stream instead (eCPRI IQ data messages with the
+  O-RAN U-plane layout, on a 64-bit AXI4-Stream port of its own clock), and
+  is otherwise the same block: both builds instantiate one core,
+  `tba_dl_core`, with every unit from the register file to the DAC ports.
 - The receive block `tba_rx_top` takes four ADC ports, converts each antenna
   down to both carriers, removes the cyclic prefix, runs a forward 2048-point
   FFT and writes each uplink symbol's subcarriers, compressed or as 16-bit I
@@ -16,17 +22,32 @@ two-carrier small-cell SoC, in two blocks on one 491.52 MHz clock.
   pool, allocator, AXI4-Lite slave, counter bank, meters and compression
   rule.
 
-This is release 1.1 of both blocks. Each block's `VERSION` register (offset
-0x004) resets to 0x00010001, major 1 in bits 31 to 16 and minor 1 in bits 15
+This is release 1.1 of both blocks. The fronthaul build is on main with its
+unit and top-level tests but has not been signed off as a release yet (see
+`doc/known_issues.rst`). Each block's `VERSION` register (offset
+0x004), in both downlink builds, resets to 0x00010001, major 1 in bits 31 to 16 and minor 1 in bits 15
 to 0, the value of `TBA_BLOCK_VERSION` in `include/tba_regs.h` and of
 `TBA_RX_BLOCK_VERSION` in `include/tba_rx_regs.h`.
 
 ```
   AXI4-Lite --> tba_regs ---- frame bank, commands, counters ---- tba_timer <-- i_frame_pulse
-                                                                     | symbol records
+                   | page port 0x100-0x17F                           | symbol records
+                tba_dma_regs (rings)                                 v
   AXI4 <==> tba_dma ==> tba_grid ==> tba_fft ==> page pool ==> tba_cpw --> tba_duc --> tba_mix --> tba_cfr --> tba_dac --> 4 DAC ports
                ^           ^            ^           ^             ^
                +-----------+----------- tba_sched --+-------------+
+               tba_top = tba_dma + tba_dma_regs + tba_dl_core (every other unit)
+```
+
+The fronthaul build replaces the DMA and its ring registers:
+
+```
+  i_fh_clk domain           |  i_clk domain
+  AXI4-Stream 64 bit ==> tba_fh_cdc ==> tba_fh_parse ==> tba_fh_prb ==> tba_grid write port (core)
+                            |                |  verdicts      |  claims
+                            |           tba_fh_sym <==> tba_sched, tba_grid (slot frees, written-RB masks)
+  page port 0x100-0x17F --> tba_fh_regs (settings, eAxC table, 14 counters)
+  tba_fh_top = fronthaul ingress + tba_dl_core
 ```
 
 The receive block:
@@ -63,6 +84,27 @@ The receive block:
   interrupt and saturating event counters. The C header is
   `include/tba_regs.h`.
 
+Fronthaul build of the downlink block (`tba_fh_top`):
+
+- A 64-bit AXI4-Stream receive port without TREADY on its own clock of up to
+  402.84 MHz (10 and 25 Gb/s Ethernet), crossing to the core clock through a
+  32-entry FIFO with start-of-frame and cut marks, each reset of the two
+  sides alone or together.
+- eCPRI IQ data messages with the O-RAN U-plane layout: destination MAC and
+  VLAN filters, an eAxC table of eight entries under a mask, sections with
+  or without udCompHdr, 9-bit block floating point (exponent 0 to 7, exact
+  into the grid store) or 16-bit PRBs, frames of 60 to 9,216 bytes.
+- Each stream's grid slot bound to one symbol at a time, PRBs written as they
+  arrive and marked written only when their frame ends good, grid done as
+  soon as a symbol is complete, a seal 21,600 cycles before the symbol with
+  the missing RBs read as zero, and a reception window of 13,558 cycles
+  derived from the schedule.
+- Fourteen saturating counters (received, on time, early, late, not
+  transmitted, corrupt, filtered, unknown eAxC, unsupported, format,
+  sequence, duplicate, missing, overflow) and interrupts for missing symbols
+  and overflow, on a register page at the ring registers' offsets. `ID`
+  bits [7:0] tell the builds apart.
+
 Receive block:
 
 - Four 32-bit IQ ADC ports with cadence check and power, peak and clip
@@ -87,12 +129,12 @@ Receive block:
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, file lists `tba.f` (downlink block), `tba_rx.f` (receive block), `tba_models.f` (macro simulation models), `tba_sim.f` and `tba_rx_sim.f` (models and block, for simulation) |
+| `rtl/` | SystemVerilog RTL, file lists `tba.f` (downlink block, DMA build), `tba_fh.f` (downlink block, fronthaul build), `tba_fh_ingress.f` (the fronthaul ingress units alone), `tba_rx.f` (receive block), `tba_models.f` (macro simulation models), `tba_sim.f`, `tba_fh_sim.f` and `tba_rx_sim.f` (models and block, for simulation) |
 | `include/` | C register headers of both blocks |
-| `dv/` | unit and top-level testbenches of both blocks, the double-precision models (`dv/model`, `dv/rxmodel`), test runner |
+| `dv/` | unit and top-level testbenches of both blocks and of the fronthaul build (`dv/fhtop`, `dv/unit/fh*`), the double-precision models (`dv/model`, `dv/rxmodel`), test runner |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | constraints and layout settings |
-| `doc/` | specifications (`interface.rst`, `rx_interface.rst`), architecture (`architecture.rst`, `rx_architecture.rst`), implementation notes, verification plans, design review, known issues |
+| `doc/` | specifications (`interface.rst`, `fh_interface.rst`, `rx_interface.rst`), architecture (`architecture.rst`, `fh_architecture.rst`, `rx_architecture.rst`), implementation notes, verification plans (`verification.rst`, `fh_verification.rst`, `rx_verification.rst`), design review, known issues |
 | `tools/` | everything that names the simulator, synthesis, layout and equivalence tools; see `tools/README.rst` |
 | `scripts/` | storage and coverage reports, receive pool need, mutant draw and run, filter design and constant-table generators |
 
@@ -110,12 +152,12 @@ the mutants, and last the coverage report:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the design, waivers in `rtl/lint/verilator.vlt` with their reasons |
+| `make lint` | Verilator `-Wall` and slang on each block and build, waivers in `rtl/lint/verilator.vlt` with their reasons |
 | `make elab` | the synthesis tool's design lint: no latch, combinational loop, undriven or multiply driven net |
 | `make test` | the model self-tests, then the landing list (the `.tests` file beside each testbench) in the team's simulator and again in Verilator from a random initial state, with coverage counting |
-| `make coverage` | line and branch coverage of the RTL over the passing Verilator runs of the landing list, unit and top level, for the downlink block, the receive block and both merged, each against 90 %, and the test plan's covergroup bins |
-| `make formal` | SymbiYosys proofs of the page allocator, the scheduler's progress and its hand-off to the CP unit, the receive scheduler's job queues, and the receive write master's order and AXI rules, with a bounded check of its flush drain |
-| `make mutants` | the 46 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, and the four deliberate test bugs of `dv/mutants/test_bugs.tsv` against their tests |
+| `make coverage` | line and branch coverage of the RTL over the passing Verilator runs of the landing list, unit and top level, for the downlink block's DMA build, its fronthaul build, the receive block and all merged, each against 90 %, and the test plan's covergroup bins |
+| `make formal` | SymbiYosys proofs of the page allocator, the scheduler's progress and its hand-off to the CP unit, the receive scheduler's job queues, and the receive write master's order and AXI rules, with a bounded check of its flush drain, and bounded checks of the fronthaul stream FIFO and symbol unit |
+| `make mutants` | the 58 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, and the four deliberate test bugs of `dv/mutants/test_bugs.tsv` against their tests |
 
 Tests come in two lists. The landing list, which `make ci` runs, holds
 every distinct case once. A line marked `@in=` runs in one simulator only,
@@ -137,13 +179,17 @@ A failing run keeps every file. `make test` and `make regress` keep
 everything.
 
 Before a release, besides `make regress`, `make synth` synthesizes both
-blocks and reports their storage, `make equiv-synth-tba_top` and
+blocks, the downlink block in both builds, and reports their storage,
+`make equiv-synth-tba_top`, `make equiv-synth-tba_fh_top` and
 `make equiv-synth-tba_rx_top` prove each synthesized block equal to its RTL,
 `make pnr` and `make equiv` lay out every unit of both blocks and prove each
 routed netlist equal to its RTL (`make pnr-rx` and `make equiv-rx` for the
-receive block's units alone), and `make gatesim`, `make gatesim-top`,
-`make gatesim-rx` and `make gatesim-rx-top` run each synthesized block from
-an unknown state through reset and through its top-level `smoke` run. Layout
+receive block's units alone, `make pnr-fh` and `make equiv-fh` for the
+fronthaul ingress's five units), and `make gatesim`, `make gatesim-top`,
+`make gatesim-fh`, `make gatesim-fh-top`, `make gatesim-rx` and
+`make gatesim-rx-top` run each synthesized block from an unknown state
+through reset (the fronthaul build through each of its two resets alone as
+well) and through its top-level `smoke` run. Layout
 runs unit by unit at full size from `syn/config.mk` and `syn/tba.sdc`. The
 receive block splits into its eleven units and its page pool, which
 `tba_rx_pool` builds at the block's 113 pages, and only the top level's glue
@@ -158,7 +204,14 @@ pointing at the OpenROAD flow scripts for the implementation targets.
 
 Unless a row says otherwise, the figures were measured on the release 1.1
 RTL, commit 607d666 ("Receive ring: the slot-size limit compared as a signed
-number ..."). Later commits change the testbenches, the proofs, the test
+number ..."), and the downlink rows of the DMA build hold for it. The
+fronthaul build's commits after the release move the downlink block's
+shared units into `tba_dl_core`, the ring registers into `tba_dma_regs` and
+add the grid store's written-RB mask (commit 7f9f430, proved equal to the
+old `tba_regs` and `tba_grid` with the mask tied to ones); the rows marked
+7f9f430 were measured on that RTL, and the downlink rows of other figures
+were not run again on it. The fronthaul build's table gives its own
+commits. Other later commits change the testbenches, the proofs, the test
 scripts, the simulation command's error limit and documents only. Rows marked 928d228 were measured on that commit, whose RTL differs
 from the release only in the two VERSION constants (read by `tba_regs` and
 `tba_rx_regs`, both laid out again on the release RTL), in the receive
@@ -186,6 +239,30 @@ Downlink block:
 | Unit layouts at both corners (928d228, `tba_regs` on the release RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` (the downlink's 12 of its 24 units) |
 | Routed netlists against RTL (as the layouts) | all 12 units proved equal | `make equiv` (the downlink's 12 of its 24 units) |
 | Synthesized block at gate level | leaves reset from unknown state with all 13 control outputs known; passes `tb_top:smoke` with its accuracy check (600,656 cycles, 70.20 to 70.22 dB) | `make gatesim`, `make gatesim-top` |
+| Storage and synthesis on the core split (7f9f430) | 1,071,806 bits (64 flip-flops more than the release), 284,352 cells, 71,166 flip-flops, +8 ps estimated setup slack | `make synth` |
+| Synthesized block against RTL (7f9f430) | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
+| Units the core split changed or added (7f9f430) | `tba_regs` (21,804 cells, +351 / +52 ps setup / hold at WC, +575 / +16 at BC), `tba_dma_regs` (590 cells, +373 / +23, +586 / +23) and `tba_grid` (9,913 cells, +439 / +47, +621 / +17) routed with no router violation, both delays on every port, and each routed netlist proved equal to its RTL | `make pnr-tba_regs`, `pnr-tba_dma_regs`, `pnr-tba_grid` and their `equiv-` targets |
+
+Fronthaul build of the downlink block (`tba_fh_top`). Rows marked fbb9e1c
+were measured on that RTL, whose symbol unit later lost an unreachable
+deferred completion and took its completion test as an AND of terms
+(f1f8698); the other rows on the RTL of the landing.
+
+| Target | Figure | Make target |
+|---|---|---|
+| Accuracy, CFR bypassed, 100 RBs on both carriers at -7.68 and +7.68 MHz, random QPSK, 16QAM and 64QAM, both CP types, BFP and uncompressed sections mixed | 69.61 to 69.67 dB per antenna in both simulators (at least 60 dB), largest sample error 3.9 LSB | `make test` (`tb_fh_top:full_accuracy`) |
+| Timing over 20 frames of FDD at full load: all eight streams at 100 RBs, every frame sent at a random time in its window, frames of up to 1,500 and up to 9,000 bytes, BFP and uncompressed sections mixed, 390.625 MHz with line-rate bursts | 98,410,077 cycles, 38,559 frames all on time and every other counter 0, 2,575 and 2,588 symbols checked per stream on carriers 0 and 1 with every first sample at its programmed cycle, worst symbol 68.74 dB, largest sample error 4.0 LSB (at most 9.5 LSB), 69.05 to 69.37 dB per antenna, in the team's simulator | `make regress` (`tb_fh_top:full_load20`) |
+| Four frames of TDD with DwPTS changes, full load, 390.625 MHz, random send times in the window | 19.8 M cycles, 3,847 frames all on time and every other counter 0, 263 and 258 symbols checked per stream on carriers 0 and 1, worst symbol 67.59 dB, largest sample error 3.7 LSB, in the team's simulator | `make regress` (`tb_fh_top:tdd_dwpts4`) |
+| Four frames at 156.25 MHz with compressed sections, full load | 19.8 M cycles, 6,867 frames all on time and every other counter 0, 520 and 518 symbols per stream, worst symbol 68.58 dB, largest sample error 3.7 LSB, in the team's simulator | `make regress` (`tb_fh_top:slow_bfp4`) |
+| Reception window and FIFO (specification) | a frame is on time when all its beats reach the port from 35,867 to 22,309 cycles before its symbol's first DAC sample (13,558 cycles, 27.6 us); the seal at 21,600 cycles before the symbol's output start; a FIFO of 32 entries against a largest backlog of about 12 at 402.84 MHz | `doc/fh_interface.rst` |
+| Outcome table, every row at the top level, each checked against the model with its counter and the DAC samples | corrupt, filtered, unsupported, unknown eAxC, format and not transmitted (`err_frame`), section faults (`err_section`), early, late, sequence, duplicate and missing with interrupt bit 15 (`err_time`), overflow with interrupt bit 16 (`overflow`), ingress disabled and a relock in mid-frame (`disable`), a frame cut by its seal at 156.25 and 390.625 MHz (`seal_cut`), each reset alone in mid-frame with a frame in the first stream cycle after it dropped and uncounted (`resets`), carrier 1 brought up while carrier 0 runs (`bringup`), TDD with DwPTS and extended CP (`tdd_ext`), a unit that sends only scheduled PRBs (`sched_only`), the register page (`regmap`); all pass in both simulators | `make test` (`tb_fh_top:*`) |
+| Unit syntheses and layouts at both corners (fbb9e1c, `tba_fh_sym` on the landing's RTL) | `tba_fh_cdc` 7,408 cells, +659 / +51 ps setup / hold at WC and +727 / +18 at BC on the core clock, +1,211 / +53 and +1,550 / +18 on the stream clock, worst crossing path +1,499 ps at WC against its 2,034 ps bound; `tba_fh_parse` 6,787 cells, +616 / +22, +700 / +17; `tba_fh_prb` 3,082 cells, +654 / +20, +723 / +18; `tba_fh_regs` 3,324 cells, +297 / +29, +551 / +20; `tba_fh_sym` on the landing's RTL 7,986 cells, +465 / +54, +635 / +20; no router violation, both delays on every port | `make pnr-fh` |
+| Routed netlists against RTL (as the layouts) | all five equal; `tba_fh_cdc`'s check, with two clocks, does not look for glitches on clocks and resets | `make equiv-fh` |
+| Storage and synthesis | 1,075,302 bits (at most 1.1 Mbit), 296,765 cells, 74,662 flip-flops, +35 ps estimated setup slack at 491.52 MHz | `make synth` |
+| Synthesized build against RTL | proved equal (118 macros compared at their pins, two clocks as above) | `make equiv-synth-tba_fh_top` |
+| Synthesized build at gate level | all 7 control outputs known over 2,488 cycles from unknown state through both resets and each reset alone; passes `tb_fh_top:smoke` with its model and accuracy checks (200,820 cycles, 87 frames, 69.96 to 70.00 dB on the three antennas with signal) | `make gatesim-fh`, `make gatesim-fh-top` |
+| Proofs | stream FIFO at 4 entries, both resets, the core clock the faster: order, exactly once, room and fill, whole frames, both sides running within 8 cycles of each clock, bounded at depth 30; symbol unit at full size: grants only to an on-time frame of the bound symbol before its seal, done, error or zero, written bits only from a good END, masks stable under a reading job, bounded at depth 14 (first commits at step 13). Three faults found and fixed in the units on the way | `make formal` (`fh_cdc`, `fh_sym`) |
+| Mutants of the fronthaul units | 12 rows (M48 to M51, M53 to M60): 10 caught by their unit runs, M50 and M54 proved equivalent | `make mutants` |
 
 Receive block:
 
