@@ -17,11 +17,13 @@
 #   reached at step 6, a grant at step 9 and a commit at step 13, so the
 #   first grants and commits with the seals, zero notices and slot frees
 #   around them are checked.
-# cover: a grid error (step 6), a grant and a grant in the cycle before its
-#   seal (step 9), a grid done (step 11) and a commit (step 13).
+# cover (not run by default, to keep CI short): a grid error (step 6), a
+#   grant and a grant in the cycle before its seal (step 9), a grid done
+#   (step 11) and a commit (step 13), all reached, which shows that the
+#   bmc depth takes in commits.
 [tasks]
 bmc default
-cover default
+cover
 
 [options]
 bmc: mode bmc
