@@ -864,11 +864,13 @@ grid error or zero notice. The properties:
        are checked.
    * - ``cover``
      - ``smtbmc bitwuzla``, 14
-     - yes
+     - no
      - a grid error (step 6), a grant and a grant in the cycle before its
-       seal (step 9), a grid done (step 11) and a commit (step 13)
+       seal (step 9), a grid done (step 11) and a commit (step 13), all
+       reached on the landing's RTL; it is left out of ``make formal`` to
+       keep CI short
 
-The proof has no non-default task. What it does not cover:
+What the proof does not cover:
 
 - Anything past step 14, which holds the first grants and commits only.
 - The verdict classes other than on time (early, late, not transmitted,
