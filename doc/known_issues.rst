@@ -275,4 +275,16 @@ reason.
        ends with no verdict. Their pass lines say that glitches on clocks
        and resets are not looked for; the crossing rests on the stream FIFO's
        proof and unit runs.
+   * - CI time with the fronthaul build
+     - The one ``.ci/run`` of the fronthaul build on this machine passed in
+       54 minutes of wall time and 322 core-minutes, with layouts,
+       equivalence checks and frame-long runs sharing the machine for its
+       first half, so it overstates an idle run. Measured item by item on a
+       loaded machine, the fronthaul build adds about 35 core-minutes (its
+       top-level list about 14 in both simulators with the Verilator build,
+       its unit lists about 6, lint and design lint about 1, the two proofs
+       about 8 with the symbol unit's cover task left out, its mutant rows
+       under 1) to the 86 core-minutes that main measured before, which
+       puts an idle run near 120, above the 90 aimed at. No idle run was
+       measured.
 
