@@ -252,6 +252,7 @@ deferred completion and took its completion test as an AND of terms
 |---|---|---|
 | Accuracy, CFR bypassed, 100 RBs on both carriers at -7.68 and +7.68 MHz, random QPSK, 16QAM and 64QAM, both CP types, BFP and uncompressed sections mixed | 69.61 to 69.67 dB per antenna in both simulators (at least 60 dB), largest sample error 3.9 LSB | `make test` (`tb_fh_top:full_accuracy`) |
 | Timing over 20 frames of FDD at full load: all eight streams at 100 RBs, every frame sent at a random time in its window, frames of up to 1,500 and up to 9,000 bytes, BFP and uncompressed sections mixed, 390.625 MHz with line-rate bursts | 98,410,077 cycles, 38,559 frames all on time and every other counter 0, 2,575 and 2,588 symbols checked per stream on carriers 0 and 1 with every first sample at its programmed cycle, worst symbol 68.74 dB, largest sample error 4.0 LSB (at most 9.5 LSB), 69.05 to 69.37 dB per antenna, in the team's simulator | `make regress` (`tb_fh_top:full_load20`) |
+| RB count change at a commit and frameId from 255 to 0, one frame at full load | 5,021,277 cycles, 1,916 frames all on time and every other counter 0, 132 and 129 symbols per stream checked against the model, in the team's simulator | `make regress` (`tb_fh_top:rb_change_wrap`) |
 | Four frames of TDD with DwPTS changes, full load, 390.625 MHz, random send times in the window | 19.8 M cycles, 3,847 frames all on time and every other counter 0, 263 and 258 symbols checked per stream on carriers 0 and 1, worst symbol 67.59 dB, largest sample error 3.7 LSB, in the team's simulator | `make regress` (`tb_fh_top:tdd_dwpts4`) |
 | Four frames at 156.25 MHz with compressed sections, full load | 19.8 M cycles, 6,867 frames all on time and every other counter 0, 520 and 518 symbols per stream, worst symbol 68.58 dB, largest sample error 3.7 LSB, in the team's simulator | `make regress` (`tb_fh_top:slow_bfp4`) |
 | Reception window and FIFO (specification) | a frame is on time when all its beats reach the port from 35,867 to 22,309 cycles before its symbol's first DAC sample (13,558 cycles, 27.6 us); the seal at 21,600 cycles before the symbol's output start; a FIFO of 32 entries against a largest backlog of about 12 at 402.84 MHz | `doc/fh_interface.rst` |
@@ -304,7 +305,7 @@ Both blocks:
 | Proofs | page allocator, downlink scheduler progress and hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction, its flush drain checked to depth 24; the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order and flush drops proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation, and its drain ends within 237 cycles that other page returns do not hold off. The write master's proof found a restart from ERROR on a run rise just before a header error and a slot-size check that passed a negative limit, both fixed | `make formal` |
 | Mutants | of 58 deliberate faults (30 of the downlink, 16 of the receive block, 12 of the fronthaul ingress), 51 caught by their tests, 5 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Release list | every line of both lists passed in both simulators on the release RTL with the testbench of commit 014746d, the one known failure `tb_rx_top:comp_tone` aside: 413 lines (the 334 landing lines, the two testbenches without a list and the 77 release lines), 226 of the downlink and 187 of the receive block, 412 passing runs in each simulator, with the two simulators side by side on four jobs each, beside a CI run. The later testbench commits (one sample helper for the meter checks, one run-line setting check, one helper of the model self-tests) ran in CI's landing lists only | `make regress` |
-| Release list of the fronthaul build | not run in full; its frame-long runs `full_load20`, `tdd_dwpts4` and `slow_bfp4` passed in the team's simulator on the landing's RTL (figures in the fronthaul build's table) | `make regress` |
+| Release list of the fronthaul build | not run in full; its frame-long runs `full_load20`, `rb_change_wrap`, `tdd_dwpts4` and `slow_bfp4` passed in the team's simulator on the landing's RTL (figures in the fronthaul build's table) | `make regress` |
 | CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), landing list of 334 lines for both blocks, 4 of them run in Verilator alone and 2 in the team's simulator alone, and two testbenches that run once without a list, so 332 runs in the team's simulator and 334 in Verilator (one of them the known failure `tb_rx_top:comp_tone`); the release list adds 77 lines | 12.9 minutes of wall time and 85.7 core-minutes of user and system time (5,013 s user, 129 s system) on the last commit that changes a test, with the machine otherwise nearly idle; the build folder peaked at 977 MB (sampled every 10 s) and held 215 MB at the end. An earlier run with the release list beside it took 33.6 minutes and 98.2 core-minutes (at most 30 minutes and 120 core-minutes) | `make ci` |
 | CI run time with the fronthaul build (`.ci/run` on a clean clone with an empty HOME, 8 cores, the landing lists: 404 passing runs in the team's simulator and 406 in Verilator, with the known failure `tb_rx_top:comp_tone` beside them) | passed in 54.3 minutes of wall time and 322 core-minutes (18,681 s user, 641 s system), measured while other jobs (layouts, equivalence, frame-long runs) shared the machine for its first half, so these figures are high; the fronthaul build's own items measured 35 core-minutes on a loaded machine (see the known issues) | `make ci` |
 
