@@ -72,11 +72,12 @@ module tba_dac
     end
   end
 
-  assign o_dac_valid = port_valid_r;
+  // Gate with the reset so the port is quiet in the first reset cycle too
+  assign o_dac_valid = port_valid_r && i_rst_n;
   assign o_dac_iq = port_iq_r;
 
   // METERS
-  // The meters see the sample as it leaves the port, zero while no gate is open
+  // The meters take each sample as it enters the unit, zero while no gate is open
   cplx16_t meter_sample;
   logic    clip;
 

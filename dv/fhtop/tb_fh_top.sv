@@ -72,10 +72,13 @@ module tb_fh_top;
   );
 
   // NO TRANSFER OFFERED IN RESET
-  logic rst_seen_r = 1'b0;
+  // The outputs are unknown until the first reset edge after power-up, so the
+  // check starts once the core has run. From then on every reset cycle counts,
+  // the first included.
+  logic run_seen_r = 1'b0;
   always @(posedge clk) begin
-    rst_seen_r <= (ctl.rst_n !== 1'b1);
-    if (ctl.rst_n !== 1'b1 && rst_seen_r &&
+    if (ctl.rst_n === 1'b1) run_seen_r <= 1'b1;
+    if (ctl.rst_n !== 1'b1 && run_seen_r &&
         (axil.awready !== 1'b0 || axil.wready !== 1'b0 || axil.bvalid !== 1'b0 ||
          axil.arready !== 1'b0 || axil.rvalid !== 1'b0 || ctl.dac_valid !== 1'b0)) begin
       tb_errors++;

@@ -174,6 +174,16 @@ class tba_tests extends tba_test_base;
         tables.run(name, cfg);
         return;
       end
+      "reset_on_cadence": begin
+        tba_ringstop_tests ringstop = new(env);
+        ringstop.run(name, cfg);
+        return;
+      end
+      "flush_idle_ring": begin
+        tba_flush_tests flush = new(env);
+        flush.run(name, cfg);
+        return;
+      end
       "relock_quick", "win_table_full": begin
         tba_limit_tests limits = new(env);
         limits.run(name, cfg);

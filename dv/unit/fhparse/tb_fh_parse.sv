@@ -8,6 +8,7 @@ module tb_fh_parse;
   localparam int QUIET_CYC = 24;
   localparam int RX_LAG_MAX = 32;
   localparam int VERDICT_STALL_MAX = 4;  // an 8-beat frame takes at most 8 + 4 cycles
+  localparam int STREAM_FIFO_DEPTH = 32;
 
   // OUTCOME CODES (fh_cnt_e values, NONE when the parser counts nothing)
   localparam int NONE = -1;
@@ -483,6 +484,9 @@ module tb_fh_parse;
   int ready_pct = 100;
   int resp_min = 1;
   int resp_max = 4;
+  // The symbol unit takes a query only once the END before it has passed its
+  // claim stages, which puts the answer 8 cycles after that END's handshake.
+  int end_lag = 0;
   int fault_sent[F_COUNT];
 
   // SCOREBOARD
@@ -502,6 +506,7 @@ module tb_fh_parse;
   bit       seq_has[N_STREAM];
   bit       throughput_check = 1'b0;
   int       max_stall = 0;
+  longint   last_end_cycle = -1000;
 
   function automatic bit resolved(fh_rec r);
     if (!r.final_) return 1'b0;
@@ -570,6 +575,7 @@ module tb_fh_parse;
     if (int'(it.stream) != r.x.stream) fail($sformatf("frame %0d: item of stream %0d, expected %0d", r.id, it.stream, r.x.stream));
     if (it.kind == PRB_ITEM_END) begin
       n_ends++;
+      last_end_cycle = cycle;
       r.end_seen = 1'b1;
       if (!r.final_ || r.flushed) fail($sformatf("frame %0d: END before the frame's end or after its flush", r.id));
       if (it.good != r.x.good) fail($sformatf("frame %0d: END good %0d, expected %0d", r.id, it.good, r.x.good));
@@ -695,6 +701,7 @@ module tb_fh_parse;
         while (end_first && r != null && !ends_before(r)) @(posedge clk);
         d = $urandom_range(resp_min, resp_max);
         repeat (d - 1) @(posedge clk);
+        while (cycle + 1 < last_end_cycle + end_lag) @(posedge clk);
         @(negedge clk);
         hdr_res_valid = 1'b1;
         hdr_res.verdict = (r != null) ? r.frame.verdict : VERDICT_LATE;
@@ -922,6 +929,68 @@ module tb_fh_parse;
       send_beat(beat_of(f, i), r);
     end
     finalize_later(r);
+  endtask
+
+  // STREAM FIFO MODEL
+  // Entries arrive on a fixed schedule whatever the ready, and the model
+  // counts what has arrived and not been taken.
+  fh_beat_t fifo_beat[$];
+  fh_rec    fifo_rec[$];  // the frame of each last beat, else null
+  int       fifo_peak = 0;
+  bit       fifo_over = 1'b0;
+  fh_frame  rate_frames[$];
+  bit       rate_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && fifo_beat.size() > 0 && in_valid && in_ready) begin
+      fh_rec r;
+      void'(fifo_beat.pop_front());
+      r = fifo_rec.pop_front();
+      if (r != null) finalize_later(r);
+    end
+  end
+
+  task automatic rate_push(fh_beat_t bt, fh_rec r);
+    fifo_beat.push_back(bt);
+    fifo_rec.push_back(r);
+  endtask
+
+  // Eight entries and four idle cycles a frame, five idle every fifth frame
+  // Occupancy is checked at the falling edge, after the rising edge's
+  // arrival and take, to avoid counting an entry taken in its arrival cycle.
+  task automatic rate_drive();
+    rate_on = 1'b1;
+    fork
+      forever begin
+        @(negedge clk);
+        if (fifo_beat.size() > fifo_peak) fifo_peak = fifo_beat.size();
+        if (fifo_beat.size() > STREAM_FIFO_DEPTH && !fifo_over) begin
+          fifo_over = 1'b1;
+          fail($sformatf("stream FIFO over %0d entries, %0d frames sent", STREAM_FIFO_DEPTH, recs.size()));
+        end
+        in_valid = (fifo_beat.size() > 0);
+        in_beat  = in_valid ? fifo_beat[0] : '0;
+      end
+    join_none
+    foreach (rate_frames[k]) begin
+      fh_frame f;
+      fh_rec   r;
+      int      nb;
+      f = rate_frames[k];
+      nb = (f.bytes.size() + 7) / 8;
+      r = new();
+      r.id = f.id;
+      r.frame = f;
+      r.x = predict(f, cfg, END_NORMAL, 0, 1'b0);
+      fault_sent[f.fault]++;
+      recs.push_back(r);
+      for (int i = 0; i < nb; i++) begin
+        @(posedge clk);
+        rate_push(beat_of(f, i), (i == nb - 1) ? r : null);
+      end
+      repeat ((k % 5 == 4) ? 5 : 4) @(posedge clk);
+    end
+    while (fifo_beat.size() > 0) @(posedge clk);
   endtask
 
   // OPERATIONS
@@ -1794,6 +1863,22 @@ module tb_fh_parse;
       end
     endfunction
 
+    // Minimum frames only, for the scheduled stream of the FIFO model
+    function void run_rate(int n);
+      fh_cfg_t c;
+      c = pcfg;
+      c.comp_width = UD_WIDTH_BFP;
+      c.comp_meth = UD_METH_BFP;
+      c.vlan_check = 1'b0;
+      set_cfg(c);
+      for (int k = 0; k < n; k++) begin
+        fh_frame f;
+        f = new_frame(pcfg, F_PAD60);
+        if (f.bytes.size() != MIN_FRAME_BYTES) n_bad++;
+        rate_frames.push_back(f);
+      end
+    endfunction
+
     // Minimum frames back to back, with a longer one every eighth, and no idle cycle
     function void run_btb(int n);
       fh_cfg_t c;
@@ -1821,7 +1906,7 @@ module tb_fh_parse;
       fh_op op;
       while (stim.ops.size() == 0) begin
         @(negedge clk);
-        in_valid = 1'b0;
+        if (!rate_on) in_valid = 1'b0;
       end
       op = stim.ops.pop_front();
       exec_busy = 1'b1;
@@ -1903,6 +1988,7 @@ module tb_fh_parse;
     void'($value$plusargs("ready_pct=%d", ready_pct));
     void'($value$plusargs("resp_min=%d", resp_min));
     void'($value$plusargs("resp_max=%d", resp_max));
+    void'($value$plusargs("end_lag=%d", end_lag));
     void'($value$plusargs("verdict_pct=%d", stim.verdict_pct));
     end_first = 1'b1;
     cfg = stim.random_cfg();
@@ -1929,6 +2015,7 @@ module tb_fh_parse;
       "settings": stim.run_settings(n_run);
       "sequence": stim.run_sequence(n_run);
       "btb": stim.run_btb(n_run);
+      "rate": stim.run_rate(n_run);
       "long": begin
         for (int k = 0; k < n_run; k += 20) begin
           case ($urandom_range(0, 6))
@@ -1953,6 +2040,10 @@ module tb_fh_parse;
       executor();
     join_none
     while (stim.ops.size() > 0 || exec_busy) @(negedge clk);
+    if (test_name == "rate") begin
+      rate_drive();
+      $display("tb_fh_parse: stream FIFO peak %0d entries", fifo_peak);
+    end
 
     @(negedge clk);
     in_valid = 1'b0;
