@@ -50,6 +50,7 @@ module tba_dma
     input  logic      [      N_CAR-1:0]                 i_ring_tail_wr,
     output logic      [      N_CAR-1:0][RING_IDX_W-1:0] o_ring_head,
     output logic      [      N_CAR-1:0][           1:0] o_ring_state,
+    output logic      [      N_CAR-1:0]                 o_ring_stop,   // running ring stopped, not by a flush
     input  logic      [DESC_LEAD_W-1:0]                 i_desc_lead,
     input  logic                                        i_flush,
     output logic                                        o_busy,
@@ -512,6 +513,11 @@ module tba_dma
   assign o_evt = evt_r;
 
   // FLUSH DRAIN
+  // Ring stop toward the scheduler
+  // A flush reaches the scheduler on its own path, so only aborts and dropped enables of a
+  // running ring count here. An abort pulse on an idle ring stops nothing.
+  assign o_ring_stop = drop & {N_CAR{!i_flush}};
+
   // Busy covers only the drain of the work in flight at a flush. Ring restarts wait for its
   // end, so a ring enabled early cannot keep the flush from ending.
   assign work_busy = (|ring_busy) || grid_busy || wr_busy || (rd_total_r != '0) || arvalid_r ||

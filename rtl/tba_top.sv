@@ -76,6 +76,7 @@ module tba_top
   ring_cfg_t  [      N_CAR-1:0]                 ring_cfg;
   logic       [      N_CAR-1:0]                 ring_en;
   logic       [      N_CAR-1:0]                 ring_abort;
+  logic       [      N_CAR-1:0]                 ring_stop;
   logic       [      N_CAR-1:0][RING_IDX_W-1:0] ring_tail;
   logic       [      N_CAR-1:0]                 ring_tail_wr;
   logic       [      N_CAR-1:0][RING_IDX_W-1:0] ring_head;
@@ -165,6 +166,7 @@ module tba_top
       .i_ring_tail_wr   (ring_tail_wr),
       .o_ring_head      (ring_head),
       .o_ring_state     (ring_state),
+      .o_ring_stop      (ring_stop),
       .i_desc_lead      (desc_lead),
       .i_flush          (flush),
       .o_busy           (dma_busy),
@@ -257,7 +259,7 @@ module tba_top
       .o_grid_wready    (grid_wready),
       .o_slot_free      (slot_free),
       .i_rb_written     ('1),
-      .i_abort          (ring_abort),
+      .i_abort          (ring_stop),
       .i_ingress_busy   (dma_busy),
       .i_ingress_evt    (dma_evt),
       .o_page_wr_fire   (page_wr_fire),
