@@ -30,6 +30,13 @@ SYN_RUN = $(SYN) --top $(SYN_TOP) $(addprefix --lib ,$(SYN_LIBS)) --sdc $(SYN_SD
 # estimate, a relaxed clock, and errors.
 SYN_SUMMARY = grep -E "FLOW-040|FLOW-041|FLOW-042|FLOW-046|Error" $(SYN_OUT)/synth.log || true
 
+# The block fails on a missed estimate, on a relaxed clock (FLOW-042), and
+# when the note of the estimate (FLOW-040) is missing.
+SYN_CHECK = grep -q "FLOW-040.* is met with" $(SYN_OUT)/synth.log \
+            || { echo "$(SYN_TOP): timing estimate missed or missing"; exit 1; }; \
+            ! grep -q "FLOW-042" $(SYN_OUT)/synth.log \
+            || { echo "$(SYN_TOP): synthesis relaxed the clock"; exit 1; }
+
 # IMPLEMENTATION FLOW
 # Unit by unit: synthesis at the slow corner, place and route under the
 # OpenROAD flow scripts with the layout tool as OPENROAD_EXE, sign-off
