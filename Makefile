@@ -153,7 +153,8 @@ SYN_SDC  := syn/tba.sdc
 # the requirements' limit for the downlink block, which holds for both of its
 # builds, and the receive block's own budget. The report also splits the storage by unit and RAM wrapper from the
 # netlist. It is written to a file first, so that its exit status is the
-# rule's.
+# rule's. A missed or missing timing estimate, or a relaxed clock, fails the
+# block before the storage count.
 synth: $(addprefix synth-block-,$(BLOCKS))
 
 synth-block-%: SYN_TOP = $*
@@ -164,6 +165,7 @@ synth-block-%:
 	@mkdir -p $(SYN_OUT)
 	$(SYN_RUN) > $(SYN_OUT)/synth.log 2>&1 || { tail -n 30 $(SYN_OUT)/synth.log; exit 1; }
 	@$(SYN_SUMMARY)
+	@$(SYN_CHECK)
 	verilator --json-only --top-module $* -Mdir $(SYN_OUT)/tree -f $(MODEL_LIST) -f $(SYN_LIST)
 	$(PYTHON) scripts/storage_report.py --tree $(SYN_OUT)/tree/V$*.tree.json \
 	    --cells $(SYN_OUT)/cells.txt --netlist $(SYN_OUT)/$*.v --top $* --limit 1100000 \
