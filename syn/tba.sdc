@@ -1,12 +1,11 @@
 # 491.52 MHz, time in ps
 create_clock -name clk -period 2034 [get_ports i_clk]
 
-# Jitter moves the capturing edge of the next cycle, so it counts against
-# setup. Hold compares launch and capture on the same edge, where only a
-# small margin for extraction and crosstalk is kept; 50 ps there asked for a
-# hold buffer on almost every short register-to-register path.
+# The hold uncertainty covers variation of the clock tree, about 240 ps deep,
+# at the fast corner. No derate is set, so this is the only margin for skew
+# that the tree gains on silicon.
 set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 10 [get_clocks clk]
+set_clock_uncertainty -hold 50 [get_clocks clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {i_clk i_rst_n i_fh_clk}]]
 
@@ -34,7 +33,7 @@ set fh_clock_ports [get_ports -quiet i_fh_clk]
 if {[llength $fh_clock_ports] > 0} {
   create_clock -name fh_clk -period 2482 $fh_clock_ports
   set_clock_uncertainty -setup 50 [get_clocks fh_clk]
-  set_clock_uncertainty -hold 10 [get_clocks fh_clk]
+  set_clock_uncertainty -hold 50 [get_clocks fh_clk]
 
   set fh_inputs [get_ports -quiet {i_fh_rst_n i_fh_tvalid i_fh_tdata* i_fh_tkeep* i_fh_tlast i_fh_tuser i_tvalid i_tdata* i_tkeep* i_tlast i_tuser}]
   set_input_delay -max 600 -clock fh_clk $fh_inputs
