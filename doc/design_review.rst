@@ -240,14 +240,14 @@ whose covering test does not exist yet says so.
        ``tb_timer:timer_relock``, ``timer_relock_late`` and
        ``timer_relock_idle`` (flush end and ``o_flushing`` cycle by cycle)
    * - T3
-     - A relock that locks again within about 130 cycles of a commit brings
-       the next commit into the table load of the one before, so the load
-       starts again. The specification said this could not happen and put a
-       held table write's update at k + 194, inside the new load.
+     - The specification held that a relock could bring the next commit into
+       the table load of the one before. No commit follows a relock, and the
+       first commit after a new lock is at least 1,042 cycles after the last
+       one, against a load of 192 cycles.
      - low
-     - The register file already holds a table write until the last load
-       ends. The specification now says so, and states that a restarted load
-       replaces the one before at the CP unit.
+     - No RTL change. The specification now states that a commit never falls
+       inside a load. The register file still holds a table write until a
+       load ends.
      - unit runs ``tb_regs:regs_load`` (commits that restart a load after 1,
        191, 192 and 193 cycles), ``tb_regs:regs_load_write`` (a table write
        held until k + 194) and ``tb_regs:regs_load_restart_write`` (a table

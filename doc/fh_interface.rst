@@ -130,7 +130,8 @@ section header. A section whose header or PRBs would run past E + 4 + P, or
 1 to 3 bytes left after the last section, make the frame corrupt. These two
 are checked section by section in frames that are on time, since a section
 of numPrbu 0 takes its length from the symbol's RB count. Frames longer than
-9,216 bytes are corrupt.
+9,216 bytes are corrupt. Such a frame is parsed to its end like any other and
+commits nothing.
 
 Outcome of a frame
 ------------------
@@ -144,7 +145,7 @@ Step  Condition                                                                 
 1     the frame is cut by a FIFO overflow                                         FH_OVERFLOW
 2     the frame is cut by a reset of the stream side                              FH_CORRUPT
 3     FH_CTRL.ENABLE was clear at the frame's first beat, or cleared before its   none
-      last, or a relock flush came before its last beat
+      last, or a relock came while the frame was in progress on the core side
 4     TUSER set on the last beat, a TKEEP rule broken, fewer than E + 4 bytes     FH_CORRUPT
 5     destination MAC, VLAN or EtherType check fails                              FH_FILTERED
 6     revision not 1, C bit set or message type not 0                             FH_UNSUPPORTED
@@ -348,8 +349,10 @@ Flush and disable
 
 A relock flushes the ingress with the rest of the block: the frame in
 progress commits nothing, every open symbol and mask clears, and every slot
-frees. Frames after the flush are matched against the symbols of the new
-lock.
+frees. A frame in progress on the core side at the relock commits nothing and
+is counted in no outcome counter. Every later frame, also one that starts
+during the flush, is judged against the new lock, so it is early, or not
+transmitted, until the new lock is reached.
 
 Clearing FH_CTRL.ENABLE stops the intake only. The frame in progress commits
 nothing, later frames are counted in FH_RECEIVED and dropped, symbols keep

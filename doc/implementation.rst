@@ -17,7 +17,7 @@ Constraints
 Item                   Value
 =====================  ===========================================================
 Clock ``i_clk``        2,034 ps (491.52 MHz)
-Clock uncertainty      50 ps for setup, 10 ps for hold
+Clock uncertainty      50 ps for setup, 50 ps for hold
 Input delay            600 ps maximum, 50 ps minimum, on every input, reset included
 Output delay           600 ps maximum, 50 ps minimum, on every output
 Corners                WC (RVT, SS, 0.63 V, 100 C) and BC (RVT, FF, 0.77 V, 25 C)
@@ -27,7 +27,11 @@ Macros                 fakeram7_256x32, fakeram7_64x256 and fakeram7_128x64,
 
 Port delays are given against ``i_clk`` itself, so an input's hold check
 does not get the latency of the unit's own clock tree. We keep that pessimism
-on purpose. There are no timing exceptions.
+on purpose. The only timing exceptions are on the crossing of the fronthaul
+stream clock ``i_fh_clk``. Its paths are bounded to one core period
+(2,034 ps) in both directions instead of being cut, because a FIFO entry is
+read two ``i_clk`` edges after its pointer moves, and hold between the two
+unrelated clocks is not checked.
 
 Whole design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -174,9 +178,13 @@ port.
 Earlier runs used a hold uncertainty of 50 ps. Hold repair then ran out of
 buffers on ``tba_grid`` (BC hold -3.42 ps, and -17.69 ps with a 20 ps repair
 margin), ``tba_cfr`` (WC hold -285.70 ps) and ``tba_cpw`` (WC hold -207.69 ps),
-while ``tba_fft`` passed (BC hold +1.47 ps). Jitter does not act on a hold
-check, which launches and captures on the same edge, so the constraints now
-keep 10 ps there.
+while ``tba_fft`` passed (BC hold +1.47 ps). The margin was then lowered to
+10 ps, and the unit figures in this section were measured at 10 ps.
+
+The hold uncertainty is now back at 50 ps, because no derate covers
+variation of the clock tree at the fast corner. No unit has been laid out
+again at 50 ps, so the figures above are not a sign-off at the present
+constraint (see the known issues).
 
 Equivalence (``make equiv-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

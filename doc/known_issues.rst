@@ -11,6 +11,58 @@ reason.
 
    * - Item
      - Reason
+   * - Hold at 50 ps of clock uncertainty
+     - The constraints keep 50 ps of hold uncertainty for variation of the
+       clock tree at the fast corner. No unit has been laid out at 50 ps
+       since the margin was restored. The last runs at 50 ps left negative
+       hold after repair ran out of buffers on ``tba_grid`` (BC -3.42 ps),
+       ``tba_cfr`` (WC -285.70 ps) and ``tba_cpw`` (WC -207.69 ps, before its
+       configuration load was registered), and ``tba_fft`` passed at
+       BC +1.47 ps. The published unit figures were measured at 10 ps.
+   * - Unit port budgets
+     - Every unit is laid out alone with 600 ps of input and 600 ps of output
+       delay on every port. In the downlink block and in the receive block a
+       path through two units is therefore budgeted more than one period of
+       2,034 ps in total (600 + 600 ps of port delay plus the logic inside
+       each unit) and is timed by no layout. Only the synthesis estimate of
+       the whole block covers such paths.
+   * - Transfers of the old lock after a relock flush
+     - The scheduler acts on its registered flush, one cycle after the CP
+       unit and the DMA see it, so a hand-off or symbol request of the old
+       lock can be taken in the cycle after the flush cycle. The run
+       ``tb_top:flush_idle_ring`` (a relock 0 to 3 cycles after a symbol's
+       record, rings idle) fails in both simulators: the flush stays busy
+       until the relock's update cycle plus 27,656 cycles instead of about
+       1,026, and the next pulse does not lock. The same fault lets a zero
+       hand-off of the old lock play in the new one. A mend that clears every
+       scheduler output from the flush cycle on passed the scheduler's unit
+       runs, but broke the induction step of the hand-off proof, so it is
+       not on main. Top-level runs of the hand-off cases (a ring abort with
+       a relock while a grid burst is in flight, and random aborts around a
+       relock) are not written yet.
+   * - Ring stops without their top-level runs
+     - The scheduler's abort now follows the DMA's stop of a running ring
+       (abort, or enable cleared), and an abort pulse on an idle ring stops
+       nothing in either unit. The existing ring abort, grid late, stress and
+       DMA unit runs pass on it, but the two cases that showed the fault (a
+       stop by the enable during a grid burst, and an abort pulse on an idle
+       ring before the ring runs again) have no run of their own yet.
+   * - Fronthaul intake below the minimum-frame rate
+     - At each frame end the parser holds its ready until the tag verdict,
+       the section walk and the frame's END item are done, so a frame of 8
+       entries takes about 18 core cycles where minimum frames at
+       402.84 MHz arrive every 12.2 cycles. Back-to-back minimum frames
+       therefore overflow the stream FIFO at a legal rate, and the budget of
+       the Stream FIFO section of the fronthaul specification (13 cycles per
+       minimum frame) does not hold either. The unit run
+       ``tb_fh_parse:rate_402`` shows it (the model FIFO passes 32 entries
+       after 33 to 37 frames). The parser has not been reworked yet.
+   * - Synthesis estimate of the DMA build
+     - ``make synth`` now fails on a missed estimate. On the present RTL
+       ``tba_top`` misses the 2,034 ps clock by 1 ps in the estimate (latest
+       path inside the first CFR stage), so the target fails until that path
+       is shortened. The fronthaul build and the receive block were not
+       synthesized again.
    * - Accuracy at low signal level
      - The error floor of the chain is about -78.5 dBFS. The 60 dB target
        holds at the tested levels (about -8 dBFS rms), but below about
@@ -220,10 +272,9 @@ reason.
        runs only in ``tb_rxdma``.
    * - Receive behaviour the specification leaves open
      - The specification gives no bound on how soon a stopping ring reads
-       STOPPED after its last header response, where a meter's power window
-       starts, or the delay from an ADC port to the meters. The
-       ``ring_stop`` and ``meters`` runs allow 1,000 cycles, any window start
-       and 16 samples either side.
+       STOPPED after its last header response. The ``ring_stop`` run allows
+       1,000 cycles, and the ``meters`` run still allows any window start and
+       16 samples either side.
    * - Fronthaul build not yet signed off
      - ``tba_fh_top`` is on main with its unit and top-level runs, its
        synthesis, layouts, equivalence checks and gate-level runs, and its

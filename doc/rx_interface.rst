@@ -96,8 +96,9 @@ Settings are shadow registers. A write of 1 to CTRL[0] requests a commit,
 which serves the next frame start in ADC time. The frame's symbols, their
 windows and slots, the down-conversion frequency and gains from the first
 sample of the frame, and the meters all use the bank committed for that
-frame's start. The bank is copied 16 cycles ahead of the frame start, so
-that every unit holds it when the frame's first sample arrives. A request
+frame's start. The bank is copied 15 cycles ahead of the frame start
+(commit cycle k), so that every unit holds it when the frame's first sample
+arrives, and ``IRQ_STATUS.COMMIT`` is set 14 cycles ahead. A request
 pending, and a shadow write answered, 17 or more cycles before a frame start
 is served at that frame. One made in the last 16 cycles before a frame start
 may take effect at that frame or at the next commit, and software that needs
@@ -120,6 +121,10 @@ Each antenna has the meters of a DAC port: power (sum of I^2 + Q^2 over the
 last complete window of 2^k samples, k from METER_CTRL), peak (largest
 I^2 + Q^2 since cleared) and clip (samples with abs(I) or abs(Q) at or above
 CLIP_LEVEL since cleared). They count the samples as taken, zeros included.
+A sample is in the meter outputs seven cycles after the cycle in which it was
+on the port. Before the first frame marker the power window uses the
+METER_CTRL value of the frame bank as it is, so a window in progress takes the
+value of the commit just ahead of that marker from the commit cycle k + 1 on.
 
 DDC
 ---
@@ -246,7 +251,9 @@ interrupt. A ring in ERROR writes nothing until software restarts it.
 Ring control: a write of RXR_CTRL with bit 0 set starts a STOPPED or ERROR
 ring (RUNNING) at its current PROD. A write with bit 0 clear stops a RUNNING
 ring: a slot in progress (started, header response not yet received) completes
-and publishes as usual, the ring is STOPPING meanwhile, and then STOPPED. A
+and publishes as usual, the ring is STOPPING meanwhile, and then STOPPED.
+RUN written while the ring is STOPPING takes effect once the slot in progress
+is published, and the ring then reads RUNNING. A
 write with bit 1 set to a STOPPED or ERROR ring clears PROD, CONS and
 RXR_ERR_SLOT (the sequence number keeps counting). BASE, SLOTS and the strides
 are written only while the ring is STOPPED or in ERROR; a write in another

@@ -69,7 +69,8 @@ were in the marker's cycle, until the antenna's next marker. A peak at
 sample n uses the settings in force for sample n, and its whole pulse (all
 len taps, including taps that land on samples before the marker) comes from
 that bank and length. A pulse of the previous frame therefore keeps the old
-table on samples after the marker. Stage 1 switches when the marker leaves
+table on samples after the marker. A sample whose frame bypasses the stage
+leaves it unchanged, also where a pulse of the other frame would land on it. Stage 1 switches when the marker leaves
 stage 0, and antennas with different delays switch at their own frame
 starts.
 

@@ -22,9 +22,11 @@ Ports
 Meters
 ~~~~~~
 
-The meters see each sample as it leaves the port (zero while the gate is
-closed). A sample is in the meter outputs three cycles after it was on the
-port.
+The meters take each antenna's sample as it enters ``tba_dac`` (zero while
+the gate is closed). A sample of antenna a is in the meter outputs a cycles
+after its port cycle, so antenna 0 shows in the same cycle and antenna 3
+three cycles later. The antennas of a sample that a relock drain leaves
+without a port word are metered although they never reach the port.
 
 ==========  ======  =================================================================
 Field       Bits    Meaning
@@ -41,10 +43,12 @@ Field       Bits    Meaning
   marker, at the first sample after reset. When the window's 2^k-th sample
   arrives ``power`` is replaced. A window left unfinished by a frame marker
   is dropped. ``power`` reads zero until the first window ends.
+- A relock does not restart the power window. The window in progress goes on
+  with the new stream's samples until its first frame marker.
 - ``clip_level`` is unsigned. A level of zero counts every sample.
 - ``i_meter_clr_peak[a]`` and ``i_meter_clr_clip[a]`` restart the peak and the
-  clip count. A sample that reaches the meter in the same cycle as the clear
-  is counted in the new period.
+  clip count. A clear whose update cycle is u counts in the new period the
+  samples that reach the meter outputs from cycle u + 1 on.
 - ``meter_log2`` and ``clip_level`` are taken at each antenna's frame marker
   at the unit input. Before the first marker after reset ``i_cfg`` is used as
   it is.

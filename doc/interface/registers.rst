@@ -8,9 +8,9 @@ AXI4-Lite behaviour
 
 - AW and W are independent. Either may come first, or both in the same
   cycle, and each is held by the slave until the other arrives. One write and
-  one read are served at a time. ``AWREADY`` and ``WREADY`` stay low from the
-  handshake of their channel until the B handshake of that write, and
-  ``ARREADY`` stays low from the AR handshake until the R handshake.
+  one read are served at a time. ``AWREADY`` and ``WREADY`` are low from the
+  handshake of their channel through the cycle of the B handshake, and
+  ``ARREADY`` from the AR handshake through the cycle of the R handshake.
 - Update cycle. A write takes effect in the cycle after the later of its AW
   and W handshakes: from that cycle the register reads the new value, its
   output to the other units shows it, and ``BVALID`` is high. Every rule
@@ -83,12 +83,10 @@ unchanged.
 
 Special cases:
 
-- A commit in cycle k' during a load (k < k' <= k + 192) starts the load
-  again. The old load ends with its word of cycle k' + 1, and word 0 of the
-  new load is in cycle k' + 2, and a held table write waits for the new
-  load to end. The timer commits at most once per frame, but a relock that
-  locks again within about 130 cycles of a commit brings the next commit
-  into the load of the one before.
+- A commit never falls inside a load. No commit follows a relock, the
+  earliest new lock is FLUSH_DRAIN + 2 cycles after it, and its first commit
+  comes at least 16 cycles after the lock. Commits are therefore at least
+  1,042 cycles apart, against a load of 192 cycles.
 - Reset stops a load. If ``i_rst_n`` goes low in cycle r, ``o_tbl_wr`` is 0
   from cycle r + 1, and the table then being sent never gets its ``last``. A write
   held by the load is lost with the reset, like any write in flight. No load

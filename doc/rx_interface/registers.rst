@@ -11,9 +11,9 @@ AXI4-Lite behaviour
 ~~~~~~~~~~~~~~~~~~~
 
 - AW and W are independent and may come in either order or together. One
-  write and one read are served at a time. ``AWREADY`` and ``WREADY`` stay low
-  from the handshake of their channel until the B handshake of that write, and
-  ``ARREADY`` stays low from the AR handshake until the R handshake.
+  write and one read are served at a time. ``AWREADY`` and ``WREADY`` are low
+  from the handshake of their channel through the cycle of the B handshake,
+  and ``ARREADY`` from the AR handshake through the cycle of the R handshake.
 - A write takes effect in its update cycle u, the cycle after the later of
   its AW and W handshakes. From cycle u the register reads the new value, its
   output to the other units shows it, and ``BVALID`` is high. Command pulses
@@ -154,9 +154,8 @@ RING_SEQ show the write master's values.
   returns OKAY, so software reads RING_STATUS before it moves a ring.
 - RUN is a level. A write with bit 0 set (strobe 0 set) raises it, and the
   ring starts from STOPPED or ERROR at its current PROD. A write with bit 0
-  clear lowers it, and a RUNNING ring stops as the Rings section describes.
-  A write of 1 while the ring is STOPPING starts it again once it has
-  stopped.
+  clear lowers it, and a RUNNING ring stops as the Rings section describes,
+  which also gives the effect of a write of 1 while the ring is STOPPING.
 - When a ring enters ERROR, RUN reads 0 from the next cycle, and a write of
   RUN = 1 starts the ring again. A RUN write whose update cycle is that next
   cycle is overridden.
