@@ -70,8 +70,9 @@ the cycle ``p`` in which a locking ``i_frame_pulse`` is high:
   the others; an extended-CP subframe has 12 symbols with CP 512 Ts; a symbol
   is its CP plus 2048 Ts.
 - ``o_dac_valid`` is high in the cycles ``p + 4,915,200 - ADVANCE + 4 k``
-  (integer k, also negative back to shortly after the lock) while the block is
-  locked and the pipeline is running. All four ports are valid together.
+  (integer k, negative before the first frame) from the first of them at or
+  after ``p + 363`` while the block stays locked. All four ports are valid
+  together.
   Samples outside every transmitted symbol are exactly zero.
 
 ADVANCE ranges from 0 to ADVANCE_MAX = 4,915,200 - LOOKAHEAD - L_OUT - 32,
@@ -221,5 +222,8 @@ pulse.
 A ring abort stops new reads for that carrier, lets its reads in flight
 finish with their data dropped, turns the carrier's pending symbols into zero
 symbols without error counts, and writes status aborted to the descriptors it
-had fetched. The ring then stays idle until software enables it again. The
-other carrier is not affected.
+had fetched. The ring then stays idle until software enables it again.
+Clearing the enable of a running ring stops it in the same way. An abort pulse
+on an idle or aborting ring stops nothing: its open symbols stay open and are
+served normally if the ring runs again before their deadlines. The other
+carrier is not affected.

@@ -25,8 +25,9 @@ Meters
 The meters take each antenna's sample as it enters ``tba_dac`` (zero while
 the gate is closed). A sample of antenna a is in the meter outputs a cycles
 after its port cycle, so antenna 0 shows in the same cycle and antenna 3
-three cycles later. The antennas of a sample that a relock drain leaves
-without a port word are metered although they never reach the port.
+three cycles later. The antennas of a sample that has no port word, at the
+start of the cadence after a lock or left by a relock drain, are metered
+although they never reach the port.
 
 ==========  ======  =================================================================
 Field       Bits    Meaning

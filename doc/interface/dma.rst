@@ -24,6 +24,7 @@ Port                           Dir   Width    Meaning
 ``i_ring_tail_wr``             in    2        doorbell pulse, the new tail is on ``i_ring_tail``
 ``o_ring_head``                out   2 x 10   head index per ring
 ``o_ring_state``               out   2 x 2    ``ring_state_e`` per ring
+``o_ring_stop``                out   2        a running ring stops by an abort or a low enable (never by a flush)
 ``i_desc_lead``                in    17       DESC_LEAD in cycles
 ``i_flush``                    in    1        relock flush pulse
 ``o_busy``                     out   1        a flush is draining
@@ -103,7 +104,8 @@ Ring states and control
   the ring once it is idle, if the enable is still high.
 - ``i_ring_abort``, ``i_flush`` or a low ``i_ring_en`` stop a running ring: it
   enters RING_ABORTING in the next cycle and RING_IDLE once everything below
-  has drained. A running ring always passes through RING_ABORTING.
+  has drained. A running ring always passes through RING_ABORTING. An abort
+  pulse on an idle or aborting ring stops nothing.
 - RING_BASE and RING_SIZE must not change while the ring is running or
   aborting, and the head must be below a new RING_SIZE. Head and tail reset to
   0 with ``i_rst_n``.

@@ -20,7 +20,7 @@ Ports
      - symbol record from tba_timer; records with ``tx`` = 0 create nothing
    * - ``i_flush``, ``i_abort[c]``
      - in
-     - relock flush and ring abort of carrier c, acted on in every cycle they are high
+     - relock flush, and the stop of carrier c's running ring by an abort or a cleared enable (``o_ring_stop`` of tba_dma), acted on in every cycle they are high
    * - ``o_busy``
      - out
      - a job, a hand-off, a page return or a request to tba_dma is still pending
