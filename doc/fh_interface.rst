@@ -250,7 +250,8 @@ store reads an RB whose written bit is clear as zero, so a frame that does
 not commit leaves zeros, never its own or stale data.
 
 A symbol is complete when every RB below its RB count is written, and the
-ingress reports its grid done at once. At output time T - SEAL_LEAD, with
+ingress reports its grid done once the beats of its last PRB are in the grid
+store, a few cycles after they were taken. At output time T - SEAL_LEAD, with
 SEAL_LEAD = 21,600 cycles (96 cycles ahead of the grid deadline T -
 GRID_LEAD), the symbol is sealed on every stream of its carrier:
 
@@ -295,19 +296,28 @@ Stream FIFO
 
 Beats cross from ``i_fh_clk`` to ``i_clk`` through an asynchronous FIFO of 32
 entries. The core side takes one entry in every cycle except when it stalls:
-while it waits for a frame's tag verdict (at most 4 cycles per frame), and
-while the grid store's write port holds a beat (at most one cycle in six,
-and only while PRBs are written). A PRB of 28 bytes brings 3.5 entries and
+while the entry ends a PRB whose section waits for the frame's tag verdict,
+while the PRB before it has not yet left for the PRB unit (the grid store's
+write port holds a beat at most one cycle in six), and while a frame's end
+waits for its verdict or its section check. A PRB of 28 bytes brings 3.5 entries and
 leaves as 3 grid beats, a PRB of 48 bytes 6 entries and 3 beats.
 
-The depth follows from the worst stall. At 402.84 MHz an entry arrives at
-most every 1.22 core cycles. A minimum frame of 8 entries takes at most
-8 + 4 + 1 core cycles and arrives in at least 10 beat times (12.2 core
-cycles) with its gap, and a run of BFP PRBs needs 3.5 entries and 3 beats
-in 4.27 core cycles, so the backlog does not grow over a run of either. The
-largest backlog is one verdict stall and one grid stall on top of the
-parser's realignment buffer, about 12 entries, and the 32 entries leave a
-margin of more than two.
+The depth follows from minimum frames at 402.84 MHz, where an entry arrives
+at most every 1.22 core cycles. A minimum frame of 60 bytes with its 20 idle
+bytes takes 10 beat times, 12.2 core cycles. The core side judges one frame
+at a time, and from the verdict of a one-PRB frame to the verdict of the
+next it needs 12 cycles. It therefore gains 0.2 cycles per minimum frame,
+and a stall of k cycles beyond these takes about 5k minimum frames to work
+off. A run of BFP PRBs needs 3.5 entries and 3 beats in 4 core cycles
+against 4.27 of arrival, so the backlog does not grow over a run either.
+
+The figures are measured with every entry waiting (``tb_fh_chain:service``,
+12.00 cycles per minimum frame). At 402.84 MHz the largest backlog of
+minimum frames is 1 entry (``tb_fh_chain:rate_402``, 3,200 frames of eight
+streams, and ``tb_fh_parse:rate_402``). With a verdict 4 cycles late and
+the PRB unit not ready for 4 cycles on three frames in a row every 50
+frames it is 8 entries (``tb_fh_parse:rate_402_stall``), which leaves the
+32 entries a margin of four.
 
 An overflow can only come from a stream beyond the specified rate. The beat
 that finds the FIFO full and the rest of its frame are dropped, a cut mark

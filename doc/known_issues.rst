@@ -47,16 +47,6 @@ reason.
        DMA unit runs pass on it, but the two cases that showed the fault (a
        stop by the enable during a grid burst, and an abort pulse on an idle
        ring before the ring runs again) have no run of their own yet.
-   * - Fronthaul intake below the minimum-frame rate
-     - At each frame end the parser holds its ready until the tag verdict,
-       the section walk and the frame's END item are done, so a frame of 8
-       entries takes about 18 core cycles where minimum frames at
-       402.84 MHz arrive every 12.2 cycles. Back-to-back minimum frames
-       therefore overflow the stream FIFO at a legal rate, and the budget of
-       the Stream FIFO section of the fronthaul specification (13 cycles per
-       minimum frame) does not hold either. The unit run
-       ``tb_fh_parse:rate_402`` shows it (the model FIFO passes 32 entries
-       after 33 to 37 frames). The parser has not been reworked yet.
    * - Synthesis estimate of the DMA build
      - ``make synth`` now fails on a missed estimate. On the present RTL
        ``tba_top`` misses the 2,034 ps clock by 1 ps in the estimate (latest

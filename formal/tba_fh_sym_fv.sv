@@ -228,8 +228,9 @@ module tba_fh_sym_fv
   // frees only a slot that holds a grid. The parser holds a query until its
   // answer and drops it only with a flush. The PRB unit holds a claim until
   // it is answered, sends claims only for the open frame, PRB claims only of
-  // an on-time frame below its RB count, and its END only with no PRB write
-  // pending. Every other input is free.
+  // an on-time frame below its RB count, and its END at any time after the
+  // frame's last PRB claim, also with PRB writes pending. Every other input
+  // is free.
   logic      sym_wait;
   dma_sym_t  sym_last;
   logic      claim_wait;
@@ -269,7 +270,6 @@ module tba_fh_sym_fv
         if (i_claim.kind == PRB_ITEM_PRB) begin
           assume (frame_on_time && (i_claim.rb < frame_n_rb));
         end else begin
-          assume (!i_prb_pend);
           if (i_claim.good) assume (frame_on_time);
         end
       end

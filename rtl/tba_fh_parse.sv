@@ -256,6 +256,14 @@ module tba_fh_parse
   assign o_hdr_valid = q_wait_r && i_rst_n;
   assign o_hdr       = hdr_r;
 
+  // The walk sees the verdict in its own cycle, so a section waiting for it
+  // is checked at once and its first PRB can end in the next cycle.
+  logic            walk_on_time;
+  logic [RB_W-1:0] walk_n_rb;
+
+  assign walk_on_time = res_take ? (i_hdr_res.verdict == VERDICT_ON_TIME) : on_time_r;
+  assign walk_n_rb    = res_take ? i_hdr_res.n_rb : n_rb_r;
+
   // SECTION WALK
   logic                        walk_start;
   logic                        walk_stop;
@@ -289,8 +297,8 @@ module tba_fh_parse
       .i_comp_hdr    (cfg_r.comp_hdr),
       .i_comp_width  (cfg_r.comp_width),
       .i_comp_meth   (cfg_r.comp_meth),
-      .i_on_time     (on_time_r),
-      .i_n_rb        (n_rb_r),
+      .i_on_time     (walk_on_time),
+      .i_n_rb        (walk_n_rb),
       .i_flush       (i_flush),
       .i_out_full    (out_valid_r),
       .i_end_pend    (end_pend_r),

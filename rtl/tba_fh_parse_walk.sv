@@ -151,28 +151,31 @@ module tba_fh_parse_walk
     if (hdr_done) hb_r <= hb_nxt;
   end
 
-  // SECTION CHECK, STAGE 1: fields, PRB count and the section's bytes
+  // SECTION CHECK, STAGE 1: everything the RB count does not decide
+  // A section of numPrbu 0 fits when the bytes left plus startPrbu PRBs cover
+  // the RB count's PRBs, so its length needs no subtraction after the verdict.
+  localparam int unsigned SUM_W = LEFT_W + 4;
+
   logic              chk0_r;
-  logic              chk1_r;
-  logic              chk1_go;
+  logic              pre_r;
+  logic              chk_go;
   logic [       3:0] sec_b1;
   logic [       7:0] sec_b2;
   logic [       7:0] sec_b3;
   logic [PRBU_W-1:0] start_prbu;
   logic [       7:0] num_prbu;
-  logic              start_ok;
-  logic              range_ok;
-  logic [       7:0] count;
-  logic [LEFT_W-1:0] sec_bytes;
-  logic              field_bad;
-  logic              c1_field_bad_r;
-  logic              c1_short_r;
-  logic [LEFT_W-1:0] c1_after_r;
-  logic [LEFT_W-1:0] c1_bytes_r;
-  logic [       7:0] c1_count_r;
-  logic [  RB_W-1:0] c1_start_r;
-
-  assign chk1_go = chk0_r && i_on_time && walk_on_r;
+  logic [LEFT_W-1:0] after_hdr;
+  logic [LEFT_W-1:0] num_bytes;
+  logic [ SUM_W-1:0] start_bytes;
+  logic              pre_fixed_bad_r;
+  logic              pre_short_r;
+  logic              pre_bfp_r;
+  logic [PRBU_W-1:0] pre_start_r;
+  logic [       7:0] pre_num_r;
+  logic              pre_num_zero_r;
+  logic [  PRBU_W:0] pre_end_r;  // startPrbu + numPrbu
+  logic [  LEFT_W:0] pre_num_left_r;  // bytes left after a section of numPrbu PRBs
+  logic [ SUM_W-1:0] pre_start_left_r;  // bytes left plus startPrbu PRBs
 
   always_comb begin
     sec_b1 = i_comp_hdr ? hb_r[1][3:0] : hb_r[3][3:0];  // below sectionId
@@ -180,37 +183,54 @@ module tba_fh_parse_walk
     sec_b3 = i_comp_hdr ? hb_r[3] : hb_r[5];
     start_prbu = {sec_b1[1:0], sec_b2};
     num_prbu = sec_b3;
-    start_ok = (start_prbu < PRBU_W'(i_n_rb));
-    range_ok = (num_prbu == '0) || ((11'(start_prbu) + 11'(num_prbu)) <= 11'(i_n_rb));
-    count = (num_prbu == '0) ? (8'(i_n_rb) - start_prbu[7:0]) : num_prbu;
-    sec_bytes  = hdr_bfp ? ((LEFT_W'(count) << 5) - (LEFT_W'(count) << 2)) :
-                           ((LEFT_W'(count) << 5) + (LEFT_W'(count) << 4));
-    // rb [3] and symInc [2] of the second byte must be clear
-    field_bad = sec_b1[3] || sec_b1[2] || !start_ok || !range_ok || !hdr_fmt_ok;
+    after_hdr = left_r - LEFT_W'(hdr_len);
+    num_bytes   = hdr_bfp ? ((LEFT_W'(num_prbu) << 5) - (LEFT_W'(num_prbu) << 2)) :
+                            ((LEFT_W'(num_prbu) << 5) + (LEFT_W'(num_prbu) << 4));
+    start_bytes = hdr_bfp ? ((SUM_W'(start_prbu) << 5) - (SUM_W'(start_prbu) << 2)) :
+                            ((SUM_W'(start_prbu) << 5) + (SUM_W'(start_prbu) << 4));
   end
 
   always_ff @(posedge i_clk) begin
-    if (chk1_go) begin
-      c1_field_bad_r <= field_bad;
-      c1_short_r     <= (left_r < LEFT_W'(hdr_len));
-      c1_after_r     <= left_r - LEFT_W'(hdr_len);
-      c1_bytes_r     <= sec_bytes;
-      c1_count_r     <= count;
-      c1_start_r     <= start_prbu[RB_W-1:0];
+    if (chk0_r) begin
+      // rb [3] and symInc [2] of the second byte must be clear
+      pre_fixed_bad_r  <= sec_b1[3] || sec_b1[2] || !hdr_fmt_ok;
+      pre_short_r      <= (left_r < LEFT_W'(hdr_len));
+      pre_bfp_r        <= hdr_bfp;
+      pre_start_r      <= start_prbu;
+      pre_num_r        <= num_prbu;
+      pre_num_zero_r   <= (num_prbu == '0);
+      pre_end_r        <= {1'b0, start_prbu} + (PRBU_W + 1)'(num_prbu);
+      pre_num_left_r   <= {1'b0, after_hdr} - {1'b0, num_bytes};
+      pre_start_left_r <= SUM_W'(after_hdr) + start_bytes;
     end
   end
 
-  // SECTION CHECK, STAGE 2: the section against the payload left
-  logic [LEFT_W:0] next_left;
-  logic            sec_fits;
-  logic            sec_fail;
-  logic            sec_fail_format;
+  // SECTION CHECK, STAGE 2: the RB count of the verdict, in the verdict's own cycle
+  logic [  RB_W+5:0] n_rb_bytes;
+  logic [   SUM_W:0] zero_left;
+  logic              start_ok;
+  logic              range_ok;
+  logic              field_bad;
+  logic              sec_fits;
+  logic              sec_fail;
+  logic              sec_fail_format;
+  logic [LEFT_W-1:0] next_left;
+  logic [       7:0] count;
+
+  assign chk_go = pre_r && i_on_time && walk_on_r;
 
   always_comb begin
-    next_left       = {1'b0, c1_after_r} - {1'b0, c1_bytes_r};
-    sec_fits        = !next_left[LEFT_W];
-    sec_fail        = c1_short_r || c1_field_bad_r || !sec_fits;
-    sec_fail_format = !c1_short_r && c1_field_bad_r;
+    n_rb_bytes      = pre_bfp_r ? (((RB_W + 6)'(i_n_rb) << 5) - ((RB_W + 6)'(i_n_rb) << 2)) :
+                                  (((RB_W + 6)'(i_n_rb) << 5) + ((RB_W + 6)'(i_n_rb) << 4));
+    zero_left = {1'b0, pre_start_left_r} - (SUM_W + 1)'(n_rb_bytes);
+    start_ok = (pre_start_r < PRBU_W'(i_n_rb));
+    range_ok = pre_num_zero_r || (pre_end_r <= (PRBU_W + 1)'(i_n_rb));
+    field_bad = pre_fixed_bad_r || !start_ok || !range_ok;
+    sec_fits = pre_num_zero_r ? !zero_left[SUM_W] : !pre_num_left_r[LEFT_W];
+    next_left = pre_num_zero_r ? zero_left[LEFT_W-1:0] : pre_num_left_r[LEFT_W-1:0];
+    count = pre_num_zero_r ? (8'(i_n_rb) - pre_start_r[7:0]) : pre_num_r;
+    sec_fail = pre_short_r || field_bad || !sec_fits;
+    sec_fail_format = !pre_short_r && field_bad;
   end
 
   // TRACKER AND RESULT
@@ -224,7 +244,7 @@ module tba_fh_parse_walk
   logic              fail_nxt;
   logic              fail_format_nxt;
   logic              chk0_nxt;
-  logic              chk1_nxt;
+  logic              pre_nxt;
   logic              sec_done_nxt;
   logic              emit;
 
@@ -237,8 +257,8 @@ module tba_fh_parse_walk
     done_nxt        = done_r;
     fail_nxt        = fail_r;
     fail_format_nxt = fail_format_r;
-    chk0_nxt        = chk0_r && !chk1_go;
-    chk1_nxt        = chk1_go;
+    chk0_nxt        = 1'b0;
+    pre_nxt         = chk0_r || (pre_r && !chk_go);
     sec_done_nxt    = sec_done_r;
     emit            = 1'b0;
 
@@ -246,7 +266,7 @@ module tba_fh_parse_walk
     pos_base        = (fix_r && !hdr_bfp) ? pos_r + POS_FIX_16 : pos_r;
     pos_nxt         = (proc && !end_here) ? pos_base - POS_W'(8) : pos_base;
 
-    if (chk1_r) begin
+    if (chk_go) begin
       if (sec_fail) begin
         fail_nxt        = 1'b1;
         fail_format_nxt = sec_fail_format;
@@ -286,7 +306,7 @@ module tba_fh_parse_walk
     if (stop_all) begin
       walk_on_nxt = 1'b0;
       chk0_nxt    = 1'b0;
-      chk1_nxt    = 1'b0;
+      pre_nxt     = 1'b0;
       fix_nxt     = 1'b0;
       emit        = 1'b0;
     end
@@ -299,7 +319,7 @@ module tba_fh_parse_walk
       fail_nxt        = 1'b0;
       fail_format_nxt = 1'b0;
       chk0_nxt        = 1'b0;
-      chk1_nxt        = 1'b0;
+      pre_nxt         = 1'b0;
       sec_done_nxt    = 1'b0;
     end
   end
@@ -314,7 +334,7 @@ module tba_fh_parse_walk
       fail_r        <= 1'b0;
       fail_format_r <= 1'b0;
       chk0_r        <= 1'b0;
-      chk1_r        <= 1'b0;
+      pre_r         <= 1'b0;
       sec_done_r    <= 1'b0;
     end else begin
       walk_on_r     <= walk_on_nxt;
@@ -325,7 +345,7 @@ module tba_fh_parse_walk
       fail_r        <= fail_nxt;
       fail_format_r <= fail_format_nxt;
       chk0_r        <= chk0_nxt;
-      chk1_r        <= chk1_nxt;
+      pre_r         <= pre_nxt;
       sec_done_r    <= sec_done_nxt;
     end
   end
@@ -351,13 +371,13 @@ module tba_fh_parse_walk
         left_short_r <= (i_payload != 16'(IQ_HDR_BYTES + APP_HDR_BYTES)) &&
                         (i_payload < 16'(IQ_HDR_BYTES + APP_HDR_BYTES) + 16'(hdr_len));
         last_prb_r <= 1'b0;
-      end else if (chk1_r && !sec_fail) begin
-        left_r <= next_left[LEFT_W-1:0];
-        left_zero_r <= (next_left[LEFT_W-1:0] == '0);
-        left_short_r <= (next_left[LEFT_W-1:0] != '0) && (next_left[LEFT_W-1:0] < LEFT_W'(hdr_len));
-        prb_left_r <= c1_count_r;
-        last_prb_r <= (c1_count_r == 8'd1);
-        rb_r <= c1_start_r;
+      end else if (chk_go && !sec_fail) begin
+        left_r <= next_left;
+        left_zero_r <= (next_left == '0);
+        left_short_r <= (next_left != '0) && (next_left < LEFT_W'(hdr_len));
+        prb_left_r <= count;
+        last_prb_r <= (count == 8'd1);
+        rb_r <= pre_start_r[RB_W-1:0];
       end else if (emit) begin
         prb_left_r <= prb_left_r - 8'd1;
         last_prb_r <= (prb_left_r == 8'd2);
@@ -420,7 +440,7 @@ module tba_fh_parse_walk
   assign o_done = done_r;
   assign o_fail = fail_r;
   assign o_fail_format = fail_format_r;
-  assign o_busy = chk0_r || chk1_r;
+  assign o_busy = chk0_r || pre_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -442,7 +462,7 @@ module tba_fh_parse_walk
   else $error("tba_fh_parse_walk: beat shifted under a PRB not yet sent");
 
   a_one_check :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_done |-> !chk0_r && !chk1_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hdr_done |-> !chk0_r && !pre_r)
   else $error("tba_fh_parse_walk: section header while the last one is still checked");
 
   a_fix_not_ending :

@@ -76,10 +76,11 @@ module tba_fh_prb
   assign wr_beat_taken = wr_valid_r && i_grid_wready;
   assign wr_free = !wr_valid_r || (wr_beat_taken && (wr_beat_r == LAST_BEAT));
 
-  // An END waits until every granted beat has been taken by the grid store
+  // An END is claimed while the beats of its last PRB are still written, and
+  // tba_fh_sym holds the grid done of a completing commit until the pending
+  // flag drops, so the END does not have to wait here.
   assign o_wr_pend = wr_valid_r || cr_granted_r;
-  assign o_claim_valid = cr_valid_r && !cr_granted_r &&
-                         ((cr_item_r.kind == PRB_ITEM_PRB) || !o_wr_pend);
+  assign o_claim_valid = cr_valid_r && !cr_granted_r;
 
   assign cr_answer = o_claim_valid && i_claim_ready;
   assign cr_grant = cr_answer && i_claim_write && (cr_item_r.kind == PRB_ITEM_PRB);
@@ -170,11 +171,6 @@ module tba_fh_prb
       o_claim
   ))
   else $error("tba_fh_prb: claim changed or withdrawn before its answer");
-
-  a_end_after_beats :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_claim_valid && (o_claim.kind == PRB_ITEM_END) |-> !o_wr_pend)
-  else $error("tba_fh_prb: END claimed with beats still pending");
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

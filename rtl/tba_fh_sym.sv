@@ -296,6 +296,7 @@ module tba_fh_sym
   end
 
   // VERDICT
+  logic                verdict_hold;
   logic                vd_valid;
   fh_hdr_res_t         vd_res;
   logic [STREAM_W-1:0] vd_stream;
@@ -307,7 +308,7 @@ module tba_fh_sym
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
       .i_cfg          (i_cfg),
-      .i_hold         (frame_open_r),
+      .i_hold         (verdict_hold),
       .i_hdr_valid    (i_hdr_valid),
       .i_hdr          (i_hdr),
       .o_hdr_res_valid(vd_valid),
@@ -406,8 +407,15 @@ module tba_fh_sym
   assign o_claim_ready = answer;
   assign o_claim_write = grant;
 
+  // The next query is captured in the cycle its frame's END is taken, so the
+  // verdict's first stage already sees the commit.
+  assign verdict_hold = frame_open_r && !end_take;
+
   // COMPLETION
-  // Every RB below the RB count set in the frame's view, one chunk per register
+  // Every RB below the RB count set in the frame's view, one chunk per register.
+  // The registers lag mask_r by a cycle. An END is captured no earlier than
+  // the cycle after the last PRB's answer, so its commit comes two cycles
+  // after that grant's bit is in mask_r.
   logic [N_CHUNK-1:0] chunk_ok_r;
 
   always_ff @(posedge i_clk) begin
@@ -461,7 +469,9 @@ module tba_fh_sym
   // cycle, so the next verdict sees the slot holding. The stream's report
   // slot is then free, since a slot binds the next symbol only once the
   // previous one's report has gone; were it taken, the seal would still
-  // report the grid done.
+  // report the grid done. The END is claimed while the beats of the frame's
+  // last PRB may still be written, so the report waits for the PRB unit's
+  // pending flag as a seal report does.
   always_comb begin
     bound_nxt    = bound_pre;
     hold_nxt     = hold_pre;
@@ -475,7 +485,7 @@ module tba_fh_sym
         fin_nxt[s][frame_seq_r]  = 1'b1;
         rep_nxt[s]               = 1'b1;
         rep_err_nxt[s]           = 1'b0;
-        rep_wait_nxt[s]          = 1'b0;
+        rep_wait_nxt[s]          = !writes_clear;
         rep_seq_nxt[s]           = frame_seq_r;
         bound_nxt[s]             = 1'b0;
         hold_nxt[s]              = 1'b1;

@@ -16,10 +16,14 @@ three parts:
   a 56-byte shift register moved by 8 bytes per entry, and a small tracker
   follows where the current header or PRB ends, so one beat can hold the
   tail of one item, a whole section header and the start of a PRB. The
-  section check takes two stages: the PRB count and the section's length
-  (count times 28 or 48), then the comparison with the payload left. A PRB
-  leaves in the cycle after its last byte arrives, through a 16-way byte
-  multiplexer, and its BFP exponent is checked there.
+  section check takes two stages. The first registers everything the RB
+  count does not decide: the field bits, the bytes left after a section of
+  numPrbu PRBs, and for numPrbu 0 the bytes left plus startPrbu PRBs. The
+  second compares startPrbu and the section's end with the RB count and, for
+  numPrbu 0, the bytes left plus startPrbu PRBs with the RB count's PRBs
+  (count times 28 or 48). A PRB leaves in the cycle after its last byte
+  arrives, through a 16-way byte multiplexer, and its BFP exponent is
+  checked there.
 
 The parser keeps one END slot beside its output register, so it relies on
 ``tba_fh_sym`` to answer no query while an earlier answered frame still owes
@@ -33,6 +37,31 @@ drops it on the same flush. ``o_busy`` leaves out a frame that is open but
 idle, since a stream that stops in mid-frame would otherwise hold a relock
 flush forever.
 
-Twenty minimum frames back to back take 240 cycles, 12 per frame with the
-verdict four cycles after the query, and a tagged frame of 100 BFP PRBs (355
-entries) takes 359 or 360 cycles, with no bubble at section boundaries.
+The second stage runs in the verdict's own cycle, on the RB count that
+``tba_fh_sym`` sends, so the section header that waits for the verdict is
+decided with it and the PRB that ends in the held entry leaves one cycle
+later. Later sections go through both stages in the two cycles after their
+header, with no bubble at section boundaries.
+
+The rate of minimum frames is set by the loop from one verdict to the next,
+since ``tba_fh_sym`` takes one frame at a time. We measure it with every
+entry already waiting in the FIFO:
+
+=====================================================  ==========================  ======================
+Run                                                    Frames                      Cycles per frame
+=====================================================  ==========================  ======================
+``tb_fh_parse:rate_service``                           60 bytes, 1 PRB             12.00 (line: 12.2)
+``tb_fh_parse:rate_service_prb2``                      88 bytes, 2 PRBs            15.00 (line: 16.4)
+``tb_fh_parse:rate_service_prb100``                    2,834 bytes, 100 PRBs,      358.96 (line: 435.2)
+                                                       tagged, 355 entries
+``tb_fh_chain:service``                                60 bytes, 1 PRB             12.00 (line: 12.2)
+=====================================================  ==========================  ======================
+
+``tb_fh_parse`` answers each query four cycles after it shows and no
+earlier than eight cycles after the previous END item left the parser. The
+loop is then as long as with the PRB unit and ``tba_fh_sym``, which take the
+END item two cycles later and give the next verdict six cycles after that.
+``tb_fh_chain`` has the three units themselves. For a one-PRB frame the 12
+cycles are 3 from the verdict to the PRB item at the parser's output, 3 to
+the answer of its claim, 3 to the answer of the END claim, and 3 to the next
+verdict.

@@ -40,8 +40,7 @@ Signal             Rule
                    cycle. ``tba_fh_sym`` answers two cycles after a claim shows, so
                    claims follow each other every three cycles, one PRB per three
                    cycles.
-``o_claim_valid``  a PRB claim as soon as the item is held; an END claim only once
-                   ``o_wr_pend`` is low
+``o_claim_valid``  a claim (PRB or END) as soon as the item is held
 ``i_claim_write``  with ``i_claim_ready``: write the PRB; without it the PRB is dropped
 ``o_wr_pend``      the write stage holds beats, or a granted PRB waits for it
 ``o_grid_wvalid``  a beat of a granted PRB, stable until the grid store takes it
@@ -49,9 +48,10 @@ Signal             Rule
                    taken in the flush cycle
 =================  ====================================================================
 
-The END claim waits for ``o_wr_pend``, so a frame commits only after the grid
-store has every beat of its granted PRBs, and the symbol unit waits for the
-same flag before it sends the grid done of a sealed symbol. ``o_busy`` is
+The END is claimed while the beats of the frame's last PRB may still be
+written. The symbol unit waits for ``o_wr_pend`` to fall before it sends any
+grid done, of a completed or of a sealed symbol, so the grid store has every
+beat of a slot before its job may start. ``o_busy`` is
 high while either stage holds anything.
 
 Rate

@@ -106,8 +106,9 @@ completions, and the report registers.
 Verdict
 ~~~~~~~
 
-A query is captured only when no frame is open and no completion waits, so
-one frame is open at a time. The answer comes three cycles after the
+A query is captured when no frame is open, or in the cycle that the open
+frame's END is taken, and no completion waits, so one frame is open at a
+time and the next verdict already sees the commit. The answer comes three cycles after the
 capture.
 
 - Stage 1 reads the frame bank in force and the slot. It finds whether the
@@ -181,8 +182,9 @@ Completion
 A commit completes its symbol when every RB below the count is set in
 ``mask_r``. The 100-bit test is split: ten registers each hold the AND of ten
 bits, and the commit ANDs the ten. The registers lag ``mask_r`` by one cycle,
-which is safe because an END is claimed only once the PRB unit's pending
-flag is low, several cycles after the frame's last grant. A completing
+which is safe because an END is captured no earlier than the cycle after the
+last PRB's answer, so its commit comes two cycles after that grant's bit is
+in ``mask_r``. A completing
 commit decides the grid done in its own cycle and moves the slot to hold, so
 the next verdict already sees the slot holding. If the stream's report slot
 is taken, the completion waits and queries are not captured meanwhile.
@@ -206,9 +208,9 @@ because it still held an older grid. A zero notice for a report's seq
 cancels the report.
 
 Reports leave one grid done and one grid error per cycle, lowest stream
-first, from registers. A completion's report goes without waiting. A seal's
-report waits until the PRB unit has no write pending, so no beat lands in a
-slot after its grid done. The flag is registered and shows a grant two cycles
+first, from registers. A completion's report and a seal's report both wait
+until the PRB unit has no write pending, so no beat lands in a slot after its
+grid done. The flag is registered and shows a grant two cycles
 late, so a cycle counts as clear when the registered flag is low and no grant
 came in the two cycles before. No PRB of a sealed symbol is granted after the
 seal, so one clear cycle releases every seal report. A stream with no grant

@@ -196,6 +196,8 @@ module tb_fh_parse;
     bit [7:0]     keep_val;
     fh_verdict_e  verdict;
     int           n_rb;
+    int           resp_extra;  // cycles added to the verdict's delay
+    bit           sink_stall;  // items refused for a while from the verdict on
     byte unsigned bytes[$];
   endclass
 
@@ -487,6 +489,16 @@ module tb_fh_parse;
   // The symbol unit takes a query only once the END before it has passed its
   // claim stages, which puts the answer 8 cycles after that END's handshake.
   int end_lag = 0;
+  // Stream FIFO model: PRBs per minimum frame, error frames between good
+  // ones, stalls on three frames in a row every stall_every frames, and a
+  // run with no gap at all that measures the cycles each frame takes
+  int rate_prb = 1;
+  bit rate_mix = 1'b0;
+  int stall_every = 0;
+  int stall_cyc = 0;
+  bit rate_service = 1'b0;
+  bit rate_tagged = 1'b0;
+  longint sink_block_until = 0;
   int fault_sent[F_COUNT];
 
   // SCOREBOARD
@@ -699,7 +711,7 @@ module tb_fh_parse;
         // The symbol unit answers no query while an earlier answered frame owes
         // its END, and the parser relies on that
         while (end_first && r != null && !ends_before(r)) @(posedge clk);
-        d = $urandom_range(resp_min, resp_max);
+        d = $urandom_range(resp_min, resp_max) + ((r != null) ? r.frame.resp_extra : 0);
         repeat (d - 1) @(posedge clk);
         while (cycle + 1 < last_end_cycle + end_lag) @(posedge clk);
         @(negedge clk);
@@ -710,6 +722,7 @@ module tb_fh_parse;
         hdr_res_valid = 1'b0;
         hdr_res = fh_hdr_res_t'($urandom());
         if (r != null) r.answered = 1'b1;
+        if (r != null && r.frame.sink_stall) sink_block_until = cycle + stall_cyc;
       end
     end
   endtask
@@ -718,7 +731,7 @@ module tb_fh_parse;
   task automatic sink();
     forever begin
       @(negedge clk);
-      prb_ready = ($urandom_range(0, 99) < ready_pct);
+      prb_ready = ($urandom_range(0, 99) < ready_pct) && (cycle >= sink_block_until);
     end
   endtask
 
@@ -941,9 +954,18 @@ module tb_fh_parse;
   fh_frame  rate_frames[$];
   bit       rate_on = 1'b0;
 
+  longint   sof_first = -1;
+  longint   sof_last = -1;
+  int       sof_taken = 0;
+
   always @(posedge clk) begin
     if (rst_n && fifo_beat.size() > 0 && in_valid && in_ready) begin
       fh_rec r;
+      if (fifo_beat[0].sof) begin
+        if (sof_first < 0) sof_first = cycle;
+        sof_last = cycle;
+        sof_taken++;
+      end
       void'(fifo_beat.pop_front());
       r = fifo_rec.pop_front();
       if (r != null) finalize_later(r);
@@ -955,16 +977,28 @@ module tb_fh_parse;
     fifo_rec.push_back(r);
   endtask
 
-  // Eight entries and four idle cycles a frame, five idle every fifth frame
+  // Tenths of a core cycle a frame of L bytes and its 20 idle bytes take at
+  // 402.84 MHz, rounded down: 122 for L = 60
+  function automatic int line_tenths(int len);
+    return int'((longint'(len + 20) * 64'd4915200) / 64'd3222720);
+  endfunction
+
+  // Each frame's entries arrive one per cycle, then the line stays idle for
+  // the rest of the frame's time on the line, so the sum of frame times stays
+  // within a cycle of the exact one. With rate_service every entry arrives at
+  // once and the run measures how fast the core side takes them.
   // Occupancy is checked at the falling edge, after the rising edge's
   // arrival and take, to avoid counting an entry taken in its arrival cycle.
+  longint line_sum = 0;
+  longint line_acc = 0;
+
   task automatic rate_drive();
     rate_on = 1'b1;
     fork
       forever begin
         @(negedge clk);
         if (fifo_beat.size() > fifo_peak) fifo_peak = fifo_beat.size();
-        if (fifo_beat.size() > STREAM_FIFO_DEPTH && !fifo_over) begin
+        if (fifo_beat.size() > STREAM_FIFO_DEPTH && !fifo_over && !rate_service) begin
           fifo_over = 1'b1;
           fail($sformatf("stream FIFO over %0d entries, %0d frames sent", STREAM_FIFO_DEPTH, recs.size()));
         end
@@ -976,6 +1010,7 @@ module tb_fh_parse;
       fh_frame f;
       fh_rec   r;
       int      nb;
+      longint  cyc;
       f = rate_frames[k];
       nb = (f.bytes.size() + 7) / 8;
       r = new();
@@ -984,11 +1019,18 @@ module tb_fh_parse;
       r.x = predict(f, cfg, END_NORMAL, 0, 1'b0);
       fault_sent[f.fault]++;
       recs.push_back(r);
-      for (int i = 0; i < nb; i++) begin
-        @(posedge clk);
-        rate_push(beat_of(f, i), (i == nb - 1) ? r : null);
+      line_sum += line_tenths(f.bytes.size());
+      cyc = line_sum / 10 - line_acc / 10;
+      line_acc = line_sum;
+      if (rate_service) begin
+        for (int i = 0; i < nb; i++) rate_push(beat_of(f, i), (i == nb - 1) ? r : null);
+      end else begin
+        for (int i = 0; i < nb; i++) begin
+          @(posedge clk);
+          rate_push(beat_of(f, i), (i == nb - 1) ? r : null);
+        end
+        repeat (cyc - nb) @(posedge clk);
       end
-      repeat ((k % 5 == 4) ? 5 : 4) @(posedge clk);
     end
     while (fifo_beat.size() > 0) @(posedge clk);
   endtask
@@ -1863,7 +1905,65 @@ module tb_fh_parse;
       end
     endfunction
 
-    // Minimum frames only, for the scheduled stream of the FIFO model
+    // Error frame of the same size: a fault put into the bytes, so that the
+    // model alone gives its outcome
+    function void rate_fault(fh_frame f);
+      int e_off;
+      int q;
+      e_off = rate_tagged ? 18 : 14;
+      q = e_off + 12 + int'(SECTION_HDR_BYTES) + (pcfg.comp_hdr ? int'(COMP_HDR_BYTES) : 0);
+      case ($urandom_range(0, 7))
+        0: begin
+          f.fault = F_USER;
+          f.user = 1'b1;
+        end
+        1: begin
+          f.fault = F_SEC_EXP;
+          f.verdict = VERDICT_ON_TIME;
+          f.bytes[q][3:0] = 4'($urandom_range(BFP_EXP_MAX + 1, 15));
+        end
+        2: begin
+          f.fault = F_SEC_RB;
+          f.verdict = VERDICT_ON_TIME;
+          f.bytes[e_off+13] = f.bytes[e_off+13] | 8'h08;
+        end
+        3: begin
+          f.fault = F_LATE;
+          f.verdict = VERDICT_LATE;
+        end
+        4: begin
+          f.fault = F_SEQ_JUMP;
+          f.bytes[e_off+6] = f.bytes[e_off+6] + 8'($urandom_range(1, 255));
+        end
+        5: begin
+          int p;
+          f.fault = F_LEN_LONG;
+          p = word_at(f.bytes, e_off + 2) + $urandom_range(1, 8);
+          f.bytes[e_off+2] = 8'(p >> 8);
+          f.bytes[e_off+3] = 8'(p);
+        end
+        6: begin
+          bit [15:0] pc;
+          int        tries;
+          f.fault = F_EAXC_UNKNOWN;
+          tries = 0;
+          do begin
+            pc = 16'($urandom());
+            tries++;
+          end while (match_stream(pcfg, pc) >= 0 && tries < 1000);
+          if (match_stream(pcfg, pc) >= 0) n_bad++;
+          f.bytes[e_off+4] = pc[15:8];
+          f.bytes[e_off+5] = pc[7:0];
+        end
+        default: begin
+          f.fault = F_EBIT;
+          f.bytes[e_off+7] = f.bytes[e_off+7] & 8'h7F;
+        end
+      endcase
+    endfunction
+
+    // Minimum frames of rate_prb BFP PRBs in one section, for the scheduled
+    // stream of the FIFO model
     function void run_rate(int n);
       fh_cfg_t c;
       c = pcfg;
@@ -1873,8 +1973,37 @@ module tb_fh_parse;
       set_cfg(c);
       for (int k = 0; k < n; k++) begin
         fh_frame f;
-        f = new_frame(pcfg, F_PAD60);
-        if (f.bytes.size() != MIN_FRAME_BYTES) n_bad++;
+        int      len;
+        if (rate_prb == 1) begin
+          f = new_frame(pcfg, F_PAD60);
+          len = int'(MIN_FRAME_BYTES);
+        end else begin
+          f = new_frame(pcfg, F_NONE);
+          f.vlan_tagged = rate_tagged;
+          f.n_trail = 0;
+          if (f.n_rb < rate_prb) f.n_rb = rate_prb;
+          f.sec = {};
+          f.sec.push_back(new_section(pcfg, f.n_rb, $urandom_range(0, f.n_rb - rate_prb), rate_prb, 1'b1));
+          build(f);
+          len = (rate_tagged ? 18 : 14) + 12 + int'(SECTION_HDR_BYTES) + (pcfg.comp_hdr ? int'(COMP_HDR_BYTES) : 0) +
+              rate_prb * int'(PRB_BYTES_BFP);
+        end
+        if (f.bytes.size() != len) n_bad++;
+        if (rate_mix) begin
+          if (k % 2 == 0) rate_fault(f);
+          else f.verdict = VERDICT_ON_TIME;
+        end
+        if (stall_every > 0) begin
+          case (k % stall_every)
+            0: f.resp_extra = stall_cyc;
+            1: f.sink_stall = 1'b1;
+            2: begin
+              f.resp_extra = stall_cyc;
+              f.sink_stall = 1'b1;
+            end
+            default: ;
+          endcase
+        end
         rate_frames.push_back(f);
       end
     endfunction
@@ -1989,6 +2118,12 @@ module tb_fh_parse;
     void'($value$plusargs("resp_min=%d", resp_min));
     void'($value$plusargs("resp_max=%d", resp_max));
     void'($value$plusargs("end_lag=%d", end_lag));
+    void'($value$plusargs("rate_prb=%d", rate_prb));
+    void'($value$plusargs("stall_every=%d", stall_every));
+    void'($value$plusargs("stall_cyc=%d", stall_cyc));
+    rate_mix = $test$plusargs("rate_mix");
+    rate_service = $test$plusargs("rate_service");
+    rate_tagged = $test$plusargs("rate_tagged");
     void'($value$plusargs("verdict_pct=%d", stim.verdict_pct));
     end_first = 1'b1;
     cfg = stim.random_cfg();
@@ -2043,6 +2178,17 @@ module tb_fh_parse;
     if (test_name == "rate") begin
       rate_drive();
       $display("tb_fh_parse: stream FIFO peak %0d entries", fifo_peak);
+      if (sof_taken > 1) begin
+        real per_frame;
+        real line;
+        per_frame = real'(sof_last - sof_first) / real'(sof_taken - 1);
+        line = real'(line_sum) / 10.0 / real'(rate_frames.size());
+        $display("tb_fh_parse: %0d frames, %0.2f core cycles per frame from start to start, %0.2f on the line",
+                 sof_taken, per_frame, line);
+        // the core side must take frames as fast as the line brings them
+        if (rate_service && per_frame > line)
+          fail($sformatf("core side takes %0.2f cycles per frame, the line brings one every %0.2f", per_frame, line));
+      end
     end
 
     @(negedge clk);

@@ -279,7 +279,8 @@ module tb_fh_prb;
       if (exp_beats.size() > 0 && !wr_pend) fail($sformatf("o_wr_pend low with %0d beats to write", exp_beats.size()));
       pend_idle = (exp_beats.size() == 0) ? pend_idle + 1 : 0;
       if (pend_idle > 2 && wr_pend) fail("o_wr_pend high with nothing to write");
-      if (claim_valid && claim.kind == PRB_ITEM_END && (exp_beats.size() > 0 || wr_pend))
+      // behind an END only the beats of its frame's last granted PRB may wait
+      if (claim_valid && claim.kind == PRB_ITEM_END && exp_beats.size() > 3)
         fail($sformatf("END claim while %0d beats of granted PRBs are not written", exp_beats.size()));
 
       if (item_valid && item_ready && !flush) begin

@@ -375,6 +375,7 @@ module tb_fh_sym;
 
   // PRB unit's write pending
   longint pend_until = 0;
+  longint pend_stream[N_STREAM];  // pend_until of the stream's last grant
 
   function automatic longint pend_low_from(longint t);
     return (pend_until >= t) ? pend_until + 1 : t;
@@ -664,6 +665,7 @@ module tb_fh_sym;
         end_pending = 0;
         last_flush = cyc;
         pend_until = 0;
+        foreach (pend_stream[k]) pend_stream[k] = 0;
         sched_hold = 1;
         i_sym_valid <= 1'b0;
         foreach (sched_q[i]) s_seq[sched_q[i]] = NONE;
@@ -708,6 +710,9 @@ module tb_fh_sym;
             if (cyc < r.first || cyc > r.last) fail($sformatf("stream %0d symbol %0d reported in cycle %0d, expected %0d to %0d", r.stream, r.sym, cyc, r.first, r.last));
             if (time_before(t_of(r.sym) - cyc_t'(GRID_LEAD), out_time)) fail($sformatf("stream %0d symbol %0d reported after its grid deadline", r.stream, r.sym));
             if (kind == 0) begin
+              // the PRB unit may still write the beats of the last PRB behind an END
+              if (pend_stream[r.stream] >= cyc)
+                fail($sformatf("stream %0d symbol %0d: grid done while its PRB writes are pending", r.stream, r.sym));
               grid_held[r.stream] = 1;
               n_done++;
             end else begin
@@ -797,6 +802,7 @@ module tb_fh_sym;
           if (ok && !dup) begin
             pd[s][rb] = 1'b1;
             pend_until = cyc + 3 + $urandom_range(0, 3);
+            pend_stream[s] = pend_until;
             n_granted++;
           end
           cl_index++;
@@ -811,7 +817,7 @@ module tb_fh_sym;
             end else begin
               set_wr(s, wr[s] | pd[s]);
               count(FH_CNT_ON_TIME, cyc);
-              if (complete(s, sym)) grid_done_model(s, sym, cyc + 1, cyc + 1 + REPORT_SLACK);
+              if (complete(s, sym)) grid_done_model(s, sym, cyc + 1, pend_low_from(cyc + 1) + REPORT_SLACK);
             end
           end
           pd[s] = '0;
@@ -970,7 +976,7 @@ module tb_fh_sym;
               i_claim <= '{kind: PRB_ITEM_PRB, stream: STREAM_W'(s), rb: RB_W'(f_rbs[f_first[f] + cl_index]), good: 1'b0};
               cl_since = cyc + 2 + $urandom_range(0, claim_gap);
             end
-          end else if (pend_until < cyc + 1 && !(i_claim_valid && o_claim_ready)) begin
+          end else if ((pend_until < cyc + 1 || $urandom_range(0, 3) != 0) && !(i_claim_valid && o_claim_ready)) begin
             if (quiet_claim(s % 2)) begin
               i_claim_valid <= 1'b1;
               i_claim <= '{kind: PRB_ITEM_END, stream: STREAM_W'(s), rb: '0,
