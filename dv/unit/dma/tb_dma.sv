@@ -62,6 +62,7 @@ module tb_dma;
   logic [N_CAR-1:0]                 ring_tail_wr = '0;
   logic [N_CAR-1:0][RING_IDX_W-1:0] ring_head;
   logic [N_CAR-1:0][1:0]            ring_state;
+  logic [N_CAR-1:0]                 ring_stop;
   logic [DESC_LEAD_W-1:0]           desc_lead = DESC_LEAD_W'(DESC_LEAD_DEFAULT);
   logic                             flush = 1'b0;
   logic                             busy;
@@ -127,6 +128,7 @@ module tb_dma;
       .i_ring_tail_wr   (ring_tail_wr),
       .o_ring_head      (ring_head),
       .o_ring_state     (ring_state),
+      .o_ring_stop      (ring_stop),
       .i_desc_lead      (desc_lead),
       .i_flush          (flush),
       .o_busy           (busy),
@@ -843,6 +845,41 @@ module tb_dma;
     rst_prev = rst_n;
   end
 
+  // RING STOP OUTPUT
+  // A stop of a running ring by its abort or by a low enable, with no flush
+  // in the same cycle, must give exactly one o_ring_stop cycle, in the cycle
+  // of the cause or the next one, when the ring turns to aborting. Nothing
+  // else may raise it: a flush, an idle or an aborting ring.
+  longint stop_due[N_CAR][$];
+  int     n_stops[N_CAR] = '{0, 0};
+  int     n_stop_pulses[N_CAR] = '{0, 0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < N_CAR; c++) stop_due[c].delete();
+    end else begin
+      for (int c = 0; c < N_CAR; c++) begin
+        if (ring_state[c] == RING_RUNNING && (ring_abort[c] || !ring_en[c]) && !flush) begin
+          stop_due[c].push_back(cyc);
+          n_stops[c]++;
+        end
+        if (ring_stop[c] === 1'b1) begin
+          n_stop_pulses[c]++;
+          if (stop_due[c].size() == 0 || stop_due[c][0] < cyc - 1)
+            fail($sformatf("o_ring_stop[%0d] high with no stop of a running ring (state %0d, abort %b, enable %b, flush %b)",
+                           c, ring_state[c], ring_abort[c], ring_en[c], flush));
+          else void'(stop_due[c].pop_front());
+        end else if (ring_stop[c] !== 1'b0) begin
+          fail($sformatf("o_ring_stop[%0d] is %b", c, ring_stop[c]));
+        end
+        while (stop_due[c].size() != 0 && stop_due[c][0] < cyc - 1) begin
+          fail($sformatf("ring %0d stopped in cycle %0d without an o_ring_stop pulse", c, stop_due[c][0]));
+          void'(stop_due[c].pop_front());
+        end
+      end
+    end
+  end
+
   // REFERENCE MODEL OF THE MATCHING RULES
   int m_late = 0;
   int m_invalid = 0;
@@ -1153,7 +1190,8 @@ module tb_dma;
 
     repeat (5) @(posedge clk);
     do_reset(4);
-    enable_rings();
+    // the idle-ring test enables its ring itself
+    if (test != "abort_idle") enable_rings();
 
     if (test == "deadline") begin
       run_deadline(t0);
@@ -1163,6 +1201,8 @@ module tb_dma;
       run_flush(t0, test == "flush_early");
     end else if (test == "reset") begin
       run_reset(t0);
+    end else if (test == "abort_idle") begin
+      run_abort_idle(t0);
     end else begin
       build_traffic(t0);
       wait_quiet(longint'(n_sym + 4) * PERIOD + 200000);
@@ -1335,6 +1375,95 @@ module tb_dma;
     return n;
   endfunction
 
+  // ABORT PULSE ON AN IDLE RING
+  // Carrier 0 alone, its ring not enabled, every descriptor posted right after
+  // reset. Symbol 0 reaches its deadline on the idle ring. Symbol 1 is
+  // open when the abort pulse comes, and the pulse must leave it open and
+  // write nothing. The ring is then enabled and rung, so descriptor 0 comes
+  // back late and symbols 1 to 5 are served. Last, a cleared enable stops the
+  // running ring, and a flush stops it again after a restart.
+  task automatic run_abort_idle(longint t0);
+    int     si0;
+    int     si1;
+    int     n_wr;
+    int     n_res_before;
+    int     n_evt_before;
+    longint t_abort;
+    car_on = '{1, 0};
+    n_sym = 6;
+    build_traffic(t0);
+    foreach (descs[i]) descs[i].due = 0;
+    post_q[0].sort();
+    si0 = car_syms[0][0];
+    si1 = car_syms[0][1];
+
+    // abort pulse with symbol 1 open and symbol 0 past its deadline
+    while (!syms[si1].sent && cyc < syms[si1].dl) @(posedge clk);
+    repeat (100) @(posedge clk);
+    if (!syms[si1].sent || cyc + 5000 > syms[si1].dl) fail("symbol 1 not open well before its deadline");
+    if (!syms[si0].res_seen || syms[si0].ok) fail("symbol 0 not answered ok=0 at its deadline on the idle ring");
+    if (ring_state[0] != RING_IDLE) fail("ring 0 not idle before the abort");
+    n_wr = ddr.n_wr;
+    n_res_before = n_res;
+    n_evt_before = n_evt_late + n_evt_invalid + n_evt_missing + n_evt_bus;
+    t_abort = cyc;
+    ring_abort[0] <= 1'b1;
+    @(posedge clk);
+    ring_abort[0] <= 1'b0;
+    repeat (500) @(posedge clk);
+    if (ring_state[0] != RING_IDLE) fail($sformatf("ring 0 state %0d after an abort of the idle ring", ring_state[0]));
+    if (ddr.n_wr != n_wr) fail($sformatf("%0d status writes after an abort of the idle ring", ddr.n_wr - n_wr));
+    if (n_res != n_res_before || syms[si1].res_seen) fail("abort of the idle ring gave a symbol result");
+    if (n_evt_late + n_evt_invalid + n_evt_missing + n_evt_bus != n_evt_before)
+      fail("abort of the idle ring raised an event");
+    if (n_stop_pulses[0] != 0) fail("o_ring_stop pulsed for the idle ring");
+    $display("tb_dma: abort of the idle ring in cycle %0d, symbol 1 open, deadline %0d", t_abort, syms[si1].dl);
+
+    // enable and doorbell before symbol 1's deadline
+    // driven at the negedge, so the posting process clears the doorbell only after the DUT took it
+    @(negedge clk);
+    ring_en[0] <= 1'b1;
+    ring_tail_wr[0] <= 1'b1;
+    ring_tail[0] <= RING_IDX_W'(sw_tail[0]);
+    @(posedge clk);
+    @(posedge clk);
+    @(posedge clk);
+    if (ring_state[0] != RING_RUNNING) fail("ring 0 not running after its enable edge");
+    wait_quiet(longint'(n_sym + 4) * PERIOD + 200000);
+
+    // descriptor 0 is late after the restart, symbols 1 to 5 served
+    model_carrier(0, 1, 0);
+    for (int k = 1; k < n_sym; k++) if (!syms[car_syms[0][k]].ok) fail($sformatf("symbol %0d not served", k));
+    foreach (car_descs[0][i]) if (!descs[car_descs[0][i]].retired) fail("descriptor not retired");
+
+    // cleared enable of the running ring: one stop pulse, and none for an
+    // abort that follows while the ring is aborting
+    if (ring_state[0] != RING_RUNNING) fail("ring 0 not running before the enable is cleared");
+    ring_en[0] <= 1'b0;
+    @(posedge clk);
+    ring_abort[0] <= 1'b1;
+    @(posedge clk);
+    ring_abort[0] <= 1'b0;
+    $display("tb_dma: abort pulse with ring 0 in state %0d after its enable was cleared", ring_state[0]);
+    repeat (3) @(posedge clk);
+    if (ring_state[0] == RING_RUNNING) fail("ring 0 still running after its enable was cleared");
+    while (ring_state[0] != RING_IDLE && cyc < watchdog - 10) @(posedge clk);
+    if (n_stop_pulses[0] != 1) fail($sformatf("%0d stop pulses for the cleared enable", n_stop_pulses[0]));
+
+    // flush of the running ring: no stop pulse
+    ring_en[0] <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (ring_state[0] != RING_RUNNING) fail("ring 0 not running before the flush");
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    repeat (3) @(posedge clk);
+    while ((busy || ring_state[0] != RING_IDLE) && cyc < watchdog - 10) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (ring_state[0] != RING_IDLE) fail("ring 0 not idle after the flush");
+    if (n_stop_pulses[0] != 1) fail($sformatf("%0d stop pulses after the flush, expected 1", n_stop_pulses[0]));
+  endtask
+
   // RELOCK FLUSH
   int n_old_syms;
   int n_old_descs[2];
@@ -1502,6 +1631,11 @@ module tb_dma;
     $display("tb_dma: writes %0d (max out %0d), errors injected grid %0d desc %0d write %0d",
              ddr.n_wr, ddr.max_wr_out, ddr.n_err_grid, ddr.n_err_desc, ddr.n_err_wr);
     $display("tb_dma: %0d grids delivered just before their zero", n_done_race);
+    $display("tb_dma: running rings stopped %0d and %0d times, o_ring_stop pulses %0d and %0d", n_stops[0],
+             n_stops[1], n_stop_pulses[0], n_stop_pulses[1]);
+    if (n_stop_pulses[0] != n_stops[0] || n_stop_pulses[1] != n_stops[1]) fail("stops and stop pulses differ");
+    if (test == "abort" && n_stops[0] != 3) fail($sformatf("%0d stops of running ring 0, the abort test makes 3", n_stops[0]));
+    if (test == "abort_idle" && n_stops[0] != 1) fail($sformatf("%0d stops of running ring 0, expected 1", n_stops[0]));
     $display("tb_dma: worst grid margin before T - GRID_LEAD %0d cycles, %0d cycles run", worst_margin, cyc);
     if (n_errors == 0) $display("RESULT: PASS");
     else $fatal(1, "tb_dma: %0d errors", n_errors);
