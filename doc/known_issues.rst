@@ -26,27 +26,6 @@ reason.
        2,034 ps in total (600 + 600 ps of port delay plus the logic inside
        each unit) and is timed by no layout. Only the synthesis estimate of
        the whole block covers such paths.
-   * - Transfers of the old lock after a relock flush
-     - The scheduler acts on its registered flush, one cycle after the CP
-       unit and the DMA see it, so a hand-off or symbol request of the old
-       lock can be taken in the cycle after the flush cycle. The run
-       ``tb_top:flush_idle_ring`` (a relock 0 to 3 cycles after a symbol's
-       record, rings idle) fails in both simulators: the flush stays busy
-       until the relock's update cycle plus 27,656 cycles instead of about
-       1,026, and the next pulse does not lock. The same fault lets a zero
-       hand-off of the old lock play in the new one. A mend that clears every
-       scheduler output from the flush cycle on passed the scheduler's unit
-       runs, but broke the induction step of the hand-off proof, so it is
-       not on main. Top-level runs of the hand-off cases (a ring abort with
-       a relock while a grid burst is in flight, and random aborts around a
-       relock) are not written yet.
-   * - Ring stops without their top-level runs
-     - The scheduler's abort now follows the DMA's stop of a running ring
-       (abort, or enable cleared), and an abort pulse on an idle ring stops
-       nothing in either unit. The existing ring abort, grid late, stress and
-       DMA unit runs pass on it, but the two cases that showed the fault (a
-       stop by the enable during a grid burst, and an abort pulse on an idle
-       ring before the ring runs again) have no run of their own yet.
    * - Synthesis estimate of the DMA build
      - ``make synth`` now fails on a missed estimate. On the present RTL
        ``tba_top`` misses the 2,034 ps clock by 1 ps in the estimate (latest

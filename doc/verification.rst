@@ -606,11 +606,13 @@ k-induction at depth 3, an unbounded proof:
   zero job with no pages
 - when the hand-off is idle and the oldest job of a stream is done, or zero
   with its notice sent, it is picked in the same cycle
+- no symbol request, start or play is offered from the flush cycle until the
+  drain ends (``p_flush_quiet``, ``a_flush_quiet`` in the RTL)
 
 The environment is constrained as follows, and every other input is free:
 
-- tba_grid takes a start in the cycle it is offered, except while a flush is
-  acted on, and tba_fft reports one done per start taken
+- tba_grid takes a start in the cycle it is offered, and tba_fft reports
+  one done per start taken
 - tba_dma reports a complete grid only for a job that waits or still owes
   its zero notice, and only while the stream's slot is free or already that
   job's, and it reports a read error only for a grid it has not delivered
@@ -625,7 +627,8 @@ The environment is constrained as follows, and every other input is free:
 The induction needs lemmas on the internal state, asserted in
 ``formal/tba_sched_handoff_fv.sv``: the jobs of a stream still to be handed
 off occupy consecutive table positions from the hand-off pointer, with
-consecutive tickets, only flushed jobs remain while a flush drains, the
+consecutive tickets, only flushed jobs remain while a flush drains and
+they hold no request or start, the
 start, fetch and play registers name jobs in the matching state, the symbol
 times of a carrier rise in table order, and the page table holds the pages
 of a watched job from its start on. The three deadline properties of the
@@ -665,13 +668,14 @@ because the environment never reports a grid for a finished job.
      - result
      - wall time
    * - ``handoff`` task ``prove``
-     - PASS, k-induction at depth 3
-     - 90 s
+     - PASS, k-induction
+     - 43 s
    * - ``handoff`` task ``cover``, depth 14
      - PASS, 5 of 5 reached: a zero hand-off (step 7), a job flushed while
-       running and the next grid of a stream while its job runs (step 8), a
-       second hand-off of one stream (step 10), a finished hand-off (step 12)
-     - 137 s, run side by side with ``prove``
+       running (step 9), the next grid of a stream while its job runs
+       (step 8), a second hand-off of one stream (step 10), a finished
+       hand-off (step 12)
+     - run alone after ``prove``
 
 Every property of the hand-off proof also runs as concurrent SVA in
 simulation. The checker ``tba_sched_handoff_sva`` (in ``dv/unit/sched``) is
@@ -730,6 +734,10 @@ for ``p_``. The induction lemmas (``h_*``) are not carried over.
    * - ``p_start_pages``
      - ``a_start_pages``
      - a start carries the pages staged when it was issued
+   * - ``p_flush_quiet``
+     - ``a_flush_quiet`` (in the RTL)
+     - no symbol request, start or play from the flush cycle until the drain
+       ends
 
 In simulation the slot model and ``a_grid_holder`` see the real tba_dma at
 the top level, so that assertion also checks the proof's assumption on grid
@@ -737,7 +745,7 @@ reports there. The other assumptions are not checked by this checker.
 ``a_start_taken_at_once`` and ``a_job_done_known`` in the RTL check that a
 start is taken at once and that a done names a running job.
 
-The checker passes the 15 runs of ``tb_sched`` in both simulators and the
+The checker passes the 18 runs of ``tb_sched`` in both simulators and the
 top-level runs ``smoke``, ``relock``, ``bus_err`` and ``full_load_short``
 in the simulator. The top-level runs in Verilator build it from the same
 file list but were not run with it yet. To check that it can fail we ran it on copies of the RTL

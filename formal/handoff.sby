@@ -1,7 +1,8 @@
 # Scheduler hand-off: per stream, jobs go to tba_cpw in creation and start
 # time order, at most one job per stream waits with a complete grid, no zero
-# notice names a started job, and every created job is handed off exactly
-# once unless a flush drops it.
+# notice names a started job, every created job is handed off exactly once
+# unless a flush drops it, and no symbol request, start or play is offered
+# from a flush cycle to the end of its drain.
 #
 # The job table is full size (32 jobs, set by the package) with the real
 # hand-off and page table. The deadline-order choice and the page allocator

@@ -82,7 +82,6 @@ module tba_sched_handoff_fv
   ticket_t [N_STREAM-1:0]               hand_cnt;
   logic    [N_STREAM-1:0]               held;
   job_id_t [N_STREAM-1:0]               holder;
-  logic                                 flush_d;
 
   assign state   = u_dut.state_r;
   assign play_id = play.id;
@@ -106,7 +105,6 @@ module tba_sched_handoff_fv
       .i_play_valid     (play_valid),
       .i_play           (play),
       .i_play_ready     (i_play_ready),
-      .i_flush_r        (u_dut.flush_r),
       .i_state          (u_dut.state_r),
       .i_note           (u_dut.note_r),
       .i_sym_t          (u_dut.sym_t_r),
@@ -129,14 +127,6 @@ module tba_sched_handoff_fv
       .o_holder         (holder)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
-      flush_d <= 1'b0;
-    end else begin
-      flush_d <= i_flush;
-    end
-  end
-
   // PAGES OF ONE JOB
   // The watched job is any job, fixed for the whole run: a register with no
   // reset that keeps its value, so its initial value is free.
@@ -151,15 +141,15 @@ module tba_sched_handoff_fv
   end
 
   // ENVIRONMENT
-  // tba_grid takes a start in the cycle it is offered except during a flush,
-  // and tba_fft reports done once per start taken. tba_dma reports a grid
-  // only for a job that waits or still owes its zero notice, when the stream
-  // slot is free or already its own, and a read error only for a grid it has
-  // not delivered. The timer issues the records of a carrier in time order,
-  // so a new record starts after every symbol of its carrier in the table.
+  // tba_grid takes a start in the cycle it is offered, and tba_fft reports
+  // done once per start taken. tba_dma reports a grid only for a job that
+  // waits or still owes its zero notice, when the stream slot is free or
+  // already its own, and a read error only for a grid it has not delivered.
+  // The timer issues the records of a carrier in time order, so a new record
+  // starts after every symbol of its carrier in the table.
   always_comb begin
     if (rst_n) begin
-      if (start_valid && !flush_d) assume (i_job_start_ready);
+      if (start_valid) assume (i_job_start_ready);
       if (i_job_done_valid) assume (running[i_job_done]);
       if (i_grid_done_valid)
         assume (((state[i_grid_done] == ST_WAIT) || u_dut.note_r[i_grid_done])
@@ -186,6 +176,7 @@ module tba_sched_handoff_fv
   logic grid_holder_ok;
   logic zero_unstarted_ok;
   logic start_pages_ok;
+  logic flush_quiet_ok;
 
   always_comb begin
     job_id_t id;
@@ -225,7 +216,7 @@ module tba_sched_handoff_fv
         oldest_ready = 1'b1;
     end
     no_stall_ok = !oldest_ready || u_dut.u_handoff.fetch_r || u_dut.u_handoff.play_valid_r
-        || u_dut.flush_r || u_dut.u_handoff.start_pick;
+        || i_flush || u_dut.u_handoff.start_pick;
 
     grid_holder_ok = 1'b1;
     for (int job = 0; job < N_JOB; job++) begin
@@ -237,7 +228,7 @@ module tba_sched_handoff_fv
       has_grid = u_dut.grid_ok_r[job] || (u_dut.grid_done_valid_r && (u_dut.grid_done_r == jid));
       desc_fail = u_dut.desc_valid_r && !u_dut.desc_r.ok
           && ({u_dut.desc_r.car, u_dut.desc_r.seq} == sym_of(jid));
-      leaving = u_dut.flush_r || u_dut.abort_r[jid.stream[0]] || desc_fail;
+      leaving = i_flush || u_dut.abort_r[jid.stream[0]] || desc_fail;
       if ((state[job] == ST_WAIT) && has_grid && !leaving
           && !(held[jid.stream] && (holder[jid.stream] == jid)))
         grid_holder_ok = 1'b0;
@@ -245,6 +236,9 @@ module tba_sched_handoff_fv
 
     zero_unstarted_ok = !started[zero.id];
     start_pages_ok = (start.id != watch) || (start.pages == watch_pages);
+
+    // Nothing of the old lock is offered from the flush cycle to the drain's end
+    flush_quiet_ok = !(i_flush || u_dut.flushing_r) || !(sym_valid || start_valid || play_valid);
   end
 
   always @(posedge i_clk) begin
@@ -260,6 +254,7 @@ module tba_sched_handoff_fv
       p_grid_holder : assert (grid_holder_ok);
       p_zero_unstarted : assert (!zero_valid || zero_unstarted_ok);
       p_start_pages : assert (!start_valid || start_pages_ok);
+      p_flush_quiet : assert (flush_quiet_ok);
     end
   end
 
@@ -267,8 +262,9 @@ module tba_sched_handoff_fv
   // They tie the bookkeeping to the pointers of tba_sched and the hand-off:
   // the jobs of a stream still to be handed off sit in the table positions
   // from the hand-off pointer on with consecutive tickets, nothing is in the
-  // table but flushed jobs while a flush drains, and every register of the
-  // hand-off and start paths names a job in the matching state.
+  // table but flushed jobs and no request or start is held while a flush
+  // drains, and every register of the hand-off and start paths names a job
+  // in the matching state.
   logic [N_STREAM-1:0][SEQ_W-1:0] hand_ptr;
   logic [   N_CAR-1:0][SEQ_W-1:0] create_ptr;
   logic                           any_flushed;
@@ -317,11 +313,12 @@ module tba_sched_handoff_fv
       if ((state[job] == ST_DROP_RUN) || (state[job] == ST_RETURN) || (state[job] == ST_DROP))
         any_flushed = 1'b1;
     end
-    draining = any_flushed || (u_dut.flushing_r && !u_dut.flush_r);
+    draining = any_flushed || u_dut.flushing_r;
     counts_clear = (create_cnt == '0) && (hand_cnt == '0);
     flush_ok = (!any_flushed || u_dut.flushing_r) && (!draining || counts_clear)
-        && (!u_dut.rec_valid_r || (!u_dut.flushing_r && !u_dut.flush_r))
-        && (flush_d == u_dut.flush_r);
+        && (!u_dut.rec_valid_r || !u_dut.flushing_r)
+        && (!u_dut.flushing_r || (!u_dut.sym_valid_r && (u_dut.req_valid_r == '0)
+            && !u_dut.start_valid_r));
 
     started_ok = 1'b1;
     running_ok = 1'b1;
@@ -332,7 +329,7 @@ module tba_sched_handoff_fv
       logic in_ifft;
       logic was_started;
       logic zero_like;
-      on_port = start_valid && (start.id == JOB_W'(job));
+      on_port = u_dut.start_valid_r && (start.id == JOB_W'(job));
       done_due = u_dut.job_done_valid_r && (u_dut.job_done_r == JOB_W'(job));
       in_ifft = (state[job] == ST_RUN) || (state[job] == ST_DROP_RUN);
       was_started = ((state[job] == ST_RUN) && !on_port) || (state[job] == ST_DONE);
@@ -352,11 +349,11 @@ module tba_sched_handoff_fv
       job_id_t fid;
       fid = u_dut.u_handoff.fetch_job_r;
       fetch_ok = !u_dut.u_handoff.fetch_r
-          || (!play_valid && (fid.seq == hand_ptr[fid.stream]) && handable[fid]
+          || (!u_dut.u_handoff.play_valid_r && (fid.seq == hand_ptr[fid.stream]) && handable[fid]
               && ((fid != watch) || (state[fid] != ST_DONE)
                   || (u_dut.u_handoff.tab_rdata == watch_pages)));
     end
-    play_ok = !play_valid
+    play_ok = !u_dut.u_handoff.play_valid_r
         || ((play_id.seq == hand_ptr[play_id.stream]) && handable[play_id] && hand_fields_ok
             && (play.zero == (state[play_id] == ST_ZERO)) && (!play.zero || (play.pages == '0))
             && (play.zero || (play_id != watch) || (play.pages == watch_pages)));

@@ -78,7 +78,6 @@ module tba_sched
 
   // INPUT REGISTERS
   tm_t                   now_r;
-  logic                  flush_r;
   logic                  flushing_r;
   logic      [N_CAR-1:0] abort_r;
   logic                  rec_valid_r;
@@ -97,7 +96,6 @@ module tba_sched
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flush_r           <= 1'b0;
       flushing_r        <= 1'b0;
       abort_r           <= '0;
       rec_valid_r       <= 1'b0;
@@ -106,10 +104,9 @@ module tba_sched
       grid_err_valid_r  <= 1'b0;
       job_done_valid_r  <= 1'b0;
     end else begin
-      flush_r           <= i_flush;
       flushing_r        <= i_flush || (flushing_r && busy_now);
       abort_r           <= i_abort;
-      rec_valid_r       <= i_rec_valid && !i_flush && !flush_r && !flushing_r;
+      rec_valid_r       <= i_rec_valid && !i_flush && !flushing_r;
       desc_valid_r      <= i_desc_res_valid;
       grid_done_valid_r <= i_grid_done_valid;
       grid_err_valid_r  <= i_grid_err_valid;
@@ -158,18 +155,20 @@ module tba_sched
   end
 
   // RECORD INTAKE
+  // The flush acts in its own cycle, as in tba_cpw and tba_dma, so that no
+  // transfer of the old lock is offered from the flush cycle on.
   logic [SYM_W-1:0] new_sym;
   logic             create;
   logic             table_full;
 
   assign new_sym = {rec_r.car, next_seq_r[rec_r.car]};
   assign table_full = sym_live[new_sym];
-  assign create = rec_valid_r && rec_r.tx && !table_full;
+  assign create = rec_valid_r && rec_r.tx && !table_full && !i_flush;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_seq_r <= '0;
-    end else if (flush_r) begin
+    end else if (i_flush) begin
       next_seq_r <= '0;
     end else if (create) begin
       next_seq_r[rec_r.car] <= next_seq_r[rec_r.car] + 1'b1;
@@ -212,24 +211,26 @@ module tba_sched
   dma_sym_t [N_CAR-1:0] req_r;
   logic                 sym_valid_r;
   dma_sym_t             sym_r;
+  logic                 sym_taken;
   logic                 sym_load;
   logic                 sym_load_car;
 
-  assign sym_load = (|req_valid_r) && (!sym_valid_r || i_sym_ready) && !flush_r;
+  assign sym_taken = o_sym_valid && i_sym_ready;
+  assign sym_load = (|req_valid_r) && (!sym_valid_r || sym_taken) && !i_flush;
   assign sym_load_car = !req_valid_r[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= '0;
       sym_valid_r <= 1'b0;
-    end else if (flush_r) begin
+    end else if (i_flush) begin
       req_valid_r <= '0;
-      sym_valid_r <= sym_valid_r && !i_sym_ready;
+      sym_valid_r <= 1'b0;
     end else begin
       if (sym_load) begin
         req_valid_r[sym_load_car] <= 1'b0;
         sym_valid_r <= 1'b1;
-      end else if (i_sym_ready) begin
+      end else if (sym_taken) begin
         sym_valid_r <= 1'b0;
       end
       if (create) begin
@@ -254,7 +255,9 @@ module tba_sched
     end
   end
 
-  assign o_sym_valid = sym_valid_r;
+  // A request still held in the flush cycle is withdrawn there, because
+  // tba_dma would take it as a symbol of the new lock.
+  assign o_sym_valid = sym_valid_r && !i_flush;
   assign o_sym = sym_r;
 
   // DEADLINES
@@ -344,6 +347,7 @@ module tba_sched
   // JOB START
   // A start goes out only after i_job_start_ready was seen high with no start
   // on the port, so the IFFT input has no gap and the start is taken at once.
+  // A start due in the flush cycle is not offered, and its pages go back.
   logic                  start_valid_r;
   ifft_job_t             start_r;
   logic                  start_taken;
@@ -352,15 +356,15 @@ module tba_sched
   assign head_sym = sym_of(head);
   assign issue = head_valid && (state_r[head] == JOB_WAIT) && grid_ok_r[head]
       && sym_desc_ok_r[head_sym] && !start_due_r[head_sym] && !abort_r[head.stream[0]] && pages_ready
-      && i_job_start_ready && !start_valid_r && !flush_r && !flushing_r;
-  assign start_taken = start_valid_r && i_job_start_ready;
+      && i_job_start_ready && !start_valid_r && !i_flush && !flushing_r;
+  assign start_taken = o_job_start_valid && i_job_start_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_valid_r <= 1'b0;
     end else if (issue) begin
       start_valid_r <= 1'b1;
-    end else if (start_taken || flush_r) begin
+    end else if (start_taken || i_flush) begin
       start_valid_r <= 1'b0;
     end
   end
@@ -376,7 +380,7 @@ module tba_sched
     end
   end
 
-  assign o_job_start_valid = start_valid_r;
+  assign o_job_start_valid = start_valid_r && !i_flush;
   assign o_job_start = start_r;
 
   // HAND-OFF AND PAGE RETURN
@@ -400,7 +404,7 @@ module tba_sched
   tba_sched_handoff u_handoff (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_flush       (flush_r),
+      .i_flush       (i_flush),
       .i_hand_ok     (hand_ok),
       .i_zero        (zero_map),
       .i_ret_req     (ret_req),
@@ -492,7 +496,7 @@ module tba_sched
       own_abort[job] = abort_r[job_sym[job][SYM_W-1]];
       own_dma_zero[job]  = (desc_valid_r && !desc_r.ok && ({desc_r.car, desc_r.seq} == job_sym[job]))
           || (grid_err_valid_r && (grid_err_r == JOB_W'(job)));
-      own_withdrawn[job] = start_valid_r && !i_job_start_ready && (start_r.id == JOB_W'(job));
+      own_withdrawn[job] = start_valid_r && !start_taken && (start_r.id == JOB_W'(job));
     end
   end
 
@@ -518,7 +522,7 @@ module tba_sched
             end
           end
           JOB_WAIT: begin
-            if (flush_r) begin
+            if (i_flush) begin
               state_r[job]       <= JOB_DROP;
               note_r[job]        <= 1'b1;
               note_reason_r[job] <= ZERO_ABORT;
@@ -542,9 +546,9 @@ module tba_sched
           end
           JOB_RUN: begin
             if (own_done[job]) begin
-              state_r[job] <= flush_r ? JOB_RETURN : JOB_DONE;
-            end else if (flush_r) begin
-              // A start still on the port is withdrawn, so no done will come
+              state_r[job] <= i_flush ? JOB_RETURN : JOB_DONE;
+            end else if (i_flush) begin
+              // A start held back by the flush never reaches the IFFT
               if (own_withdrawn[job]) begin
                 state_r[job] <= JOB_RETURN;
               end else begin
@@ -555,14 +559,14 @@ module tba_sched
           JOB_DONE: begin
             if (own_handed[job]) begin
               state_r[job] <= JOB_FREE;
-            end else if (flush_r) begin
+            end else if (i_flush) begin
               state_r[job] <= JOB_RETURN;
             end
           end
           JOB_ZERO: begin
             if (own_handed[job]) begin
               state_r[job] <= JOB_FREE;
-            end else if (flush_r) begin
+            end else if (i_flush) begin
               state_r[job] <= (note_r[job] && !own_noted[job]) ? JOB_DROP : JOB_FREE;
             end
           end
@@ -597,7 +601,7 @@ module tba_sched
     if (!i_rst_n) begin
       busy_r <= 1'b0;
     end else begin
-      busy_r <= busy_now || i_flush || flush_r;
+      busy_r <= busy_now || i_flush;
     end
   end
 
@@ -733,15 +737,20 @@ module tba_sched
   else $error("tba_sched: job_done for job %0d that is not running", job_done_r);
 
   a_start_taken_at_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || flush_r) start_valid_r |-> i_job_start_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_start_valid |-> i_job_start_ready)
   else $error("tba_sched: job start not taken in its first cycle");
 
   a_sym_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_sym_valid && !i_sym_ready && !flush_r) |=> (o_sym_valid && $stable(
+    (o_sym_valid && !i_sym_ready) |=> (i_flush || (o_sym_valid && $stable(
       o_sym
-  )))
+  ))))
   else $error("tba_sched: symbol request changed before it was taken");
+
+  a_flush_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_flush || flushing_r) |-> !(o_sym_valid || o_job_start_valid || o_play_valid))
+  else $error("tba_sched: transfer of the old lock offered during a flush");
 
   a_req_overrun :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) create |-> !req_valid_r[rec_r.car])

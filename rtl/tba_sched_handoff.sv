@@ -89,7 +89,7 @@ module tba_sched_handoff
   assign fetch_sym = {fetch_job_r.stream[0], fetch_job_r.seq};
 
   assign start_pick = pick_valid && !fetch_r && !play_valid_r && !i_flush;
-  assign accept = play_valid_r && i_play_ready;
+  assign accept = o_play_valid && i_play_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -98,8 +98,8 @@ module tba_sched_handoff
       next_seq_r   <= '0;
     end else begin
       fetch_r <= start_pick;
-      if (i_flush && !accept) begin
-        // Withdrawn on a flush: tba_cpw is flushing too
+      if (i_flush) begin
+        // Dropped in the flush cycle, when tba_cpw flushes too
         fetch_r      <= 1'b0;
         play_valid_r <= 1'b0;
       end else if (fetch_r) begin
@@ -132,7 +132,9 @@ module tba_sched_handoff
     end
   end
 
-  assign o_play_valid = play_valid_r;
+  // A play still held in the flush cycle is withdrawn there. Once tba_cpw has
+  // flushed its queue it would take the play as one of the new lock.
+  assign o_play_valid = play_valid_r && !i_flush;
   assign o_play = play_r;
   assign o_handed = accept;
   assign o_handed_job = play_r.id;
@@ -219,9 +221,9 @@ module tba_sched_handoff
 `ifndef FORMAL
   a_play_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_play_valid && !i_play_ready && !i_flush) |=> (o_play_valid && $stable(
+    (o_play_valid && !i_play_ready) |=> (i_flush || (o_play_valid && $stable(
       o_play
-  )))
+  ))))
   else $error("tba_sched_handoff: play changed before it was taken");
 
   a_play_zero_pages :

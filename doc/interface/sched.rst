@@ -3,7 +3,8 @@ Scheduler (tba_sched)
 
 tba_sched turns symbol records into IFFT jobs, starts them in deadline order,
 gives each running job eight pool pages and hands every transmitted symbol to
-tba_cpw. All its outputs are registered. Times are output-time counts
+tba_cpw. Its outputs are registered, and the symbol request, the job start
+and the play valid are also masked by ``i_flush``. Times are output-time counts
 (``i_out_time``) compared modulo 2^32 with ``tba_pkg::time_before``.
 
 Ports
@@ -130,6 +131,10 @@ Abort and flush
 - ``i_flush`` drops every job without hand-off and without events. Jobs that
   still waited for their start get ``o_job_zero`` with ``ZERO_ABORT``; a
   pending ``grid_late`` or ``late_sym`` notice is still sent with its event.
-  A play or start not yet taken is withdrawn. Pages of running, finished and
-  withdrawn jobs return to the free list once their ``i_job_done`` has come.
-  Records are ignored from ``i_flush`` until ``o_busy`` falls.
+  A symbol request, start or play not yet taken is withdrawn in the flush
+  cycle itself, and none is offered again until ``o_busy`` falls. Zero
+  notices of flushed jobs still go to tba_dma during the drain, because its
+  entries of a ring that was not running wait for them. Pages of running,
+  finished and withdrawn jobs return to the free list once their
+  ``i_job_done`` has come. Records are ignored from ``i_flush`` until
+  ``o_busy`` falls.

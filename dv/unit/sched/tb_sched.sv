@@ -12,6 +12,7 @@ module tb_sched;
   int unsigned nodesc_case;    // carrier 1 descriptors missing for a stretch
   int unsigned abort_case;     // ring abort of carrier 0 in mid-traffic
   int unsigned flush_case;     // relock flush in mid-traffic
+  int unsigned flush_at;       // 0: fixed cycle, 1: play held, 2: symbol request due, 3: start due
   int unsigned stall_pct;      // ready stalls of the DMA and cpw models
   int unsigned gap_case;       // untransmitted subframe on both carriers
 
@@ -291,6 +292,8 @@ module tb_sched;
           rec_v = 1'b1;
           rec = new_rec;
           note_record(rec, next_k[car]);
+          // Flush two cycles after the record, when its request is due to load
+          if (flush_at == 2 && flush_cyc == NEVER && cyc >= flush_from) flush_cyc = cyc + 3;
         end else begin
           rec_hold = 1'b1;
           rec_hold_val = new_rec;
@@ -336,6 +339,7 @@ module tb_sched;
     if (!$value$plusargs("NODESC=%d", nodesc_case)) nodesc_case = 0;
     if (!$value$plusargs("ABORT=%d", abort_case)) abort_case = 0;
     if (!$value$plusargs("FLUSH=%d", flush_case)) flush_case = 0;
+    if (!$value$plusargs("FLUSH_AT=%d", flush_at)) flush_at = 0;
     if (!$value$plusargs("STALL=%d", stall_pct)) stall_pct = 0;
     if (!$value$plusargs("GAP=%d", gap_case)) gap_case = 0;
   end
@@ -369,7 +373,9 @@ module tb_sched;
   int     n_tb_start_late = 0;
   longint abort_cyc = NEVER;
   longint flush_cyc = NEVER;
+  longint flush_from = NEVER;          // earliest flush, or the flush itself at a fixed cycle
   bit     flushing = 0;
+  bit     play_hold = 0;               // cpw ready held low until a play waits
   int     abort_k0 = -1;
   int     desc_q[$];
   longint end_cyc = NEVER;
@@ -395,6 +401,35 @@ module tb_sched;
       i_page_free_valid <= 1'b0;
     end else begin
       // ---- observe cycle cyc ----
+      // Nothing of the old lock is offered after the flush cycle, and no
+      // symbol request in it
+      if (flush_cyc != NEVER && cyc >= flush_cyc && (cyc == flush_cyc || flushing)) begin
+        if (o_sym_valid) fail("symbol request offered in or after the flush cycle");
+        if (cyc > flush_cyc && o_job_start_valid) fail("job start offered after the flush cycle");
+        if (cyc > flush_cyc && o_play_valid) fail("hand-off offered after the flush cycle");
+      end
+
+      // Flush triggers: a play held into the flush cycle, or the cycle in
+      // which the IFFT turns ready while the head job has its grid
+      if (flush_at == 1 && flush_cyc == NEVER && cyc >= flush_from) begin
+        play_hold = 1;
+        if (o_play_valid && cyc > flush_from) flush_cyc = cyc + 1;
+      end
+      if (flush_at == 3 && flush_cyc == NEVER && cyc >= flush_from) begin
+        int head;
+        head = -1;
+        for (int id = 0; id < N_STREAM * N_SEQ; id++) begin
+          int job;
+          job = live[id];
+          if (job >= 0 && pending(job) && (head < 0 || edf_before(job, head))) head = job;
+        end
+        if ((head >= 0) && (j_grid_cyc[head] != NEVER) && (j_grid_cyc[head] + 4 <= cyc)
+            && (N_PAGE - pages_in_use >= 2 * PAGES_PER_SYM) && (cyc + 1 == last_input_start)
+            && ($signed(t_of(head) - cyc_t'(START_LEAD) - out_time) > 100))
+          flush_cyc = cyc + 1;
+      end
+      if (flush_cyc != NEVER && cyc >= flush_cyc) play_hold = 0;
+
       check_sym();
 
       // zero notices and events
@@ -560,8 +595,16 @@ module tb_sched;
         abort_k0 = next_k[0];
       end
 
-      // flush: everything not handed by the next cycle is dropped
-      if (flush_cyc != NEVER && cyc == flush_cyc + 1) begin
+      // flush: everything not handed before the flush cycle is dropped
+      if (flush_cyc != NEVER && cyc == flush_cyc) begin
+        $display("[%0d] flush", cyc);
+        // The triggered cases must meet their condition in the flush cycle
+        if (flush_at == 1 && !dut.u_handoff.play_valid_r) fail("no play held in the flush cycle");
+        if (flush_at == 2 && dut.req_valid_r == '0) fail("no symbol request pending in the flush cycle");
+        if (flush_at == 3 && !(i_job_start_ready && !dut.start_valid_r && dut.head_valid
+            && dut.grid_ok_r[dut.head] && dut.pages_ready))
+          fail("no start due in the flush cycle");
+        for (int sym = 0; sym < n_sym; sym++) s_sym_seen[sym] = 1'b1;
         for (int id = 0; id < N_STREAM * N_SEQ; id++) begin
           int job;
           job = live[id];
@@ -582,7 +625,9 @@ module tb_sched;
         records_on = 0;
         rec_hold = 0;
       end
-      if (flushing && cyc > flush_cyc + 4 && !o_busy && free_q.size() == 0 && done_q.size() == 0) begin
+      // The free driven in this cycle reaches the free count in the next
+      if (flushing && cyc > flush_cyc + 4 && !o_busy && free_q.size() == 0 && done_q.size() == 0
+          && !i_page_free_valid) begin
         // flushed jobs that held pages gave them back inside the scheduler
         for (int id = 0; id < N_STREAM * N_SEQ; id++) begin
           int job;
@@ -770,6 +815,7 @@ module tb_sched;
         if (o_play_valid && !(i_play_ready) && ahead_q[o_play.id.stream].size() >= 2) ok = 0;
         if (o_play_valid && i_play_ready) ok = ok && 1;
         if (o_play_valid && ahead_q[o_play.id.stream].size() >= 2) ok = 0;
+        if (play_hold) ok = 0;
         i_play_ready <= ok;
       end
       i_page_free_valid <= 1'b0;
@@ -825,10 +871,11 @@ module tb_sched;
     rec_hold = 0;
     records_on = 0;
     if (abort_case != 0) abort_cyc = 100 + LOOKAHEAD + 5 * 35072 + 12000;
-    if (flush_case != 0) flush_cyc = 100 + LOOKAHEAD + 5 * 35072 + 20000;
+    if (flush_case != 0) flush_from = 100 + LOOKAHEAD + 5 * 35072 + 20000;
+    if (flush_case != 0 && flush_at == 0) flush_cyc = flush_from;
     end_cyc = 100 + LOOKAHEAD + (n_sym_run + 1) * 40960 + longint'(car_offset) + 40000;
-    $display("tb_sched: offset %0d early %0d ext %0d syms %0d late %0d nodesc %0d abort %0d flush %0d stall %0d gap %0d",
-             car_offset, grid_early, ext_cp1, n_sym_run, late_case, nodesc_case, abort_case, flush_case, stall_pct, gap_case);
+    $display("tb_sched: offset %0d early %0d ext %0d syms %0d late %0d nodesc %0d abort %0d flush %0d at %0d stall %0d gap %0d",
+             car_offset, grid_early, ext_cp1, n_sym_run, late_case, nodesc_case, abort_case, flush_case, flush_at, stall_pct, gap_case);
     repeat (5) @(posedge i_clk);
     i_rst_n <= 1'b1;
     records_on = 1;
@@ -848,6 +895,7 @@ module tb_sched;
     if (n_late_evt != 0 || n_tb_start_late != 0) fail($sformatf("late symbols: %0d events, %0d by the model", n_late_evt, n_tb_start_late));
     if (n_unplanned_zero != 0) fail($sformatf("%0d unplanned zero jobs", n_unplanned_zero));
     if (n_started == 0) fail("no job started");
+    if (flush_case != 0 && flush_cyc == NEVER) fail("flush never raised");
     $display("tb_sched: symbols %0d, jobs started %0d, played %0d, zero %0d, grid_late %0d, abort notices %0d",
              n_sym, n_started, n_played, n_zero_played, n_glate_evt, n_abort_notes);
     $display("tb_sched: pool high-water mark %0d of %0d pages, latest start at T - %0d (start deadline T - %0d)",

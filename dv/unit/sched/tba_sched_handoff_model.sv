@@ -27,7 +27,6 @@ module tba_sched_handoff_model
     input  play_t                                  i_play,
     input  logic                                   i_play_ready,
     // scheduler state
-    input  logic                                   i_flush_r,
     input  logic      [   N_JOB-1:0][         2:0] i_state,
     input  logic      [   N_JOB-1:0]               i_note,
     input  cyc_t      [   N_SYM-1:0]               i_sym_t,
@@ -104,7 +103,7 @@ module tba_sched_handoff_model
         if (o_accept && (play_id == JOB_W'(job))) begin
           o_pend[job] <= 1'b0;
         end
-        if (i_flush_r) begin
+        if (i_flush) begin
           o_pend[job] <= 1'b0;
         end
         if (o_taken && (i_start.id == JOB_W'(job))) begin
@@ -116,7 +115,7 @@ module tba_sched_handoff_model
         end
       end
 
-      if (i_flush_r) begin
+      if (i_flush) begin
         o_create_cnt <= '0;
         o_hand_cnt   <= '0;
       end else begin

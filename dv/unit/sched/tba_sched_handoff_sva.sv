@@ -26,7 +26,6 @@ module tba_sched_handoff_sva
     input play_t                        i_play,
     input logic                         i_play_ready,
     // input registers
-    input logic                         i_flush_r,
     input logic       [N_CAR-1:0]       i_abort_r,
     input logic                         i_desc_valid_r,
     input desc_res_t                    i_desc_r,
@@ -113,7 +112,6 @@ module tba_sched_handoff_sva
       .i_play_valid     (i_play_valid),
       .i_play           (i_play),
       .i_play_ready     (i_play_ready),
-      .i_flush_r        (i_flush_r),
       .i_state          (i_state),
       .i_note           (i_note),
       .i_sym_t          (i_sym_t),
@@ -193,7 +191,7 @@ module tba_sched_handoff_sva
       if (pend[job] && handable[job] && (ticket[job] == hand_cnt[job_stream[job]]))
         oldest_ready = 1'b1;
     end
-    no_stall_ok = !oldest_ready || i_fetch || i_play_valid || i_flush_r || i_start_pick;
+    no_stall_ok = !oldest_ready || i_fetch || i_play_valid || i_flush_in || i_start_pick;
 
     grid_holder_ok = 1'b1;
     for (int job = 0; job < N_JOB; job++) begin
@@ -204,7 +202,7 @@ module tba_sched_handoff_sva
       jid = JOB_W'(job);
       has_grid = i_grid_ok[job] || (i_grid_done_valid_r && (i_grid_done_r == jid));
       desc_fail = i_desc_valid_r && !i_desc_r.ok && ({i_desc_r.car, i_desc_r.seq} == sym_of(jid));
-      leaving = i_flush_r || i_abort_r[jid.stream[0]] || desc_fail;
+      leaving = i_flush_in || i_abort_r[jid.stream[0]] || desc_fail;
       if ((i_state[job] == ST_WAIT) && has_grid && !leaving
           && !(held[jid.stream] && (holder[jid.stream] == jid)))
         grid_holder_ok = 1'b0;
@@ -276,7 +274,6 @@ bind tba_sched tba_sched_handoff_sva u_handoff_sva (
     .i_play_valid       (o_play_valid),
     .i_play             (o_play),
     .i_play_ready       (i_play_ready),
-    .i_flush_r          (flush_r),
     .i_abort_r          (abort_r),
     .i_desc_valid_r     (desc_valid_r),
     .i_desc_r           (desc_r),
