@@ -63,9 +63,13 @@ FLOW_LIBS      = $(FLOW_CELL_LIBS) $(foreach m,$(FLOW_MACROS),$(FLOW_LIB_DIR)/$(
 FLOW_SDC       = syn/tba.sdc
 FLOW_CONFIG    = syn/config.mk
 FLOW_CORES    ?= $(NPROC)
+# A hold repair that reaches the buffer limit of the layout settings stops
+# the run with an error in this router unless it is told to warn. With the
+# warning the unit is routed and the sign-off check reports its hold.
+FLOW_HOLD_FLAGS = -warn_on_max_buffer_count
 FLOW_ORFS      = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(abspath $(FLOW_CONFIG)) OPENROAD_EXE=$(shell command -v $(PNR_EXE)) \
-                 NUM_CORES=$(FLOW_CORES)
+                 NUM_CORES=$(FLOW_CORES) TBA_HOLD_REPAIR_FLAGS="$(FLOW_HOLD_FLAGS)"
 
 # Gate-level reset test: the cell models come from the platform, found by
 # the file list through TBA_CELL_VERILOG, and the netlist through
