@@ -179,12 +179,147 @@ Earlier runs used a hold uncertainty of 50 ps. Hold repair then ran out of
 buffers on ``tba_grid`` (BC hold -3.42 ps, and -17.69 ps with a 20 ps repair
 margin), ``tba_cfr`` (WC hold -285.70 ps) and ``tba_cpw`` (WC hold -207.69 ps),
 while ``tba_fft`` passed (BC hold +1.47 ps). The margin was then lowered to
-10 ps, and the unit figures in this section were measured at 10 ps.
+10 ps, and the unit figures in the table above were measured at 10 ps.
 
-The hold uncertainty is now back at 50 ps, because no derate covers
-variation of the clock tree at the fast corner. No unit has been laid out
-again at 50 ps, so the figures above are not a sign-off at the present
-constraint (see the known issues).
+Hold at 50 ps
+~~~~~~~~~~~~~
+
+The hold uncertainty is back at 50 ps on both clocks, because no derate
+covers variation of the clock tree at the fast corner. Before repair, a
+unit's hold misses come from three kinds of path. The counts below are
+endpoints with negative hold slack on the placed unit with its clock tree,
+before any repair, by the start and end of their worst path.
+
+=========  ======  ========  ========  ========  ========  ========  ==========
+Unit       Corner  Input to  Input to  Register  Register  RAM to    Worst (ps)
+                   register  RAM       to        to RAM    register
+                                       register
+=========  ======  ========  ========  ========  ========  ========  ==========
+tba_grid   WC      368       0         0         0         0         -205.22
+tba_grid   BC      373       0         1,785     51        0         -130.89
+tba_cpw    WC      3,408     64        0         0         16        -266.43
+tba_cpw    BC      3,412     64        4,887     0         0         -159.70
+tba_fft    WC      380       0         20        0         0         -201.61
+tba_fft    BC      388       0         6,618     202       0         -113.67
+=========  ======  ========  ========  ========  ========  ========  ==========
+
+- Inputs. The 50 ps minimum input delay counts from the clock at the port,
+  while the registers behind an input are clocked through the tree, up to
+  160 ps later at BC and 270 ps at WC. An input that reaches a register
+  without logic between them needs up to 270 ps of added delay, most of it
+  at WC. In ``tba_cpw`` the symbol queue writes each hand-over record from
+  ``i_play`` straight into every entry, so 2,760 entry bits hang on that
+  one port.
+- Register to register. At BC the clock-to-output delay of a register and
+  one gate come to less than the 50 ps uncertainty. Every register that
+  follows another with little or no logic between them (the FFT's delay
+  lines, pipeline copies of a word) misses by up to 32 ps.
+- RAM pins. The RAM models have a hold time of 50 ps on their inputs at both
+  corners.
+
+Hold repair adds delay cells on these paths, and by default it stops once
+it has added as many as 20 % of the unit's cells. With the earlier
+settings, ``tba_cpw`` reached that limit after clock-tree synthesis
+(7,604 buffers) and again after global routing (9,128) and ended with
+-17.15 ps of BC hold. ``tba_fft`` reached it after clock-tree synthesis, and
+the repair after global routing then met the hold margin only by spending
+setup slack down to +0.78 ps, so the routed unit missed WC setup by
+-95.08 ps. ``tba_grid`` passed with +3.10 ps of BC hold.
+
+We now let hold repair add as many delay cells as the unit has cells
+(``TBA_HOLD_BUFFER_PERCENT = 100`` in ``syn/config.mk``). The flow scripts
+take no setting for this limit, so ``syn/hold_buffers.tcl`` runs before
+clock-tree synthesis and before global routing and adds it to each of the
+flow's repair calls. The constraints and the hold margin of 10 ps are
+unchanged. A repair that reaches the limit warns and goes on (the router's
+option for this is set in ``tools/flow.mk``), so that the unit is still
+routed and its hold is judged by the sign-off check.
+
+The units below were laid out on commit 5bab6d2 with ``make pnr-UNIT
+NPROC=2 FLOW_CORES=2`` and checked with ``make equiv-UNIT NPROC=2``, two
+jobs at a time on a shared machine. Cells are those of the unit's
+synthesis, and hold cells are the repair's delay cells left in the routed
+netlist. The time covers synthesis, layout and the corner report. Every unit
+finished with no router violation and with wires on every signal net, and
+every routed netlist was proved equal to its RTL (exit 0). These ten runs
+came before the warning option was set, and none of their repairs reached
+the limit.
+
+=========  ======  ==========  ========  =======  ========  =======  ========
+Unit       Cells   Hold cells  WC setup  WC hold  BC setup  BC hold  Time (s)
+=========  ======  ==========  ========  =======  ========  =======  ========
+tba_fft    38,200  17,850      +111.65   +66.20   +913.51   +4.07    215
+tba_grid   9,913   8,339       +323.56   +75.72   +573.98   +7.07    364
+tba_cpw    32,372  22,525      +134.32   +70.71   +466.92   +9.65    367
+tba_regs   21,804  12,930      +115.53   +75.65   +466.73   +9.91    84
+tba_duc    22,560  17,708      +104.35   +72.20   +789.93   +8.59    178
+tba_mix    22,871  9,587       +99.79    +50.10   +777.49   +9.14    118
+tba_pool   6,556   1,420       +826.34   +59.44   +1129.13  +12.02   67
+tba_dma    12,891  10,340      +87.69    +71.84   +505.11   +8.07    142
+tba_timer  2,892   2,211       +335.79   +74.42   +583.42   +8.20    107
+tba_dac    5,150   3,779       +126.57   +66.24   +676.94   +5.05    73
+=========  ======  ==========  ========  =======  ========  =======  ========
+
+The receive block's units and two of the fronthaul build's were laid out
+the same way, with the warning option set, and all of them pass as well.
+In ``tba_rxsched`` and ``tba_rxdma`` the repair after clock-tree synthesis
+reached even the new limit, and the repair after global routing closed
+hold. Without the warning option, ``tba_rxsched`` stopped there with an
+error.
+
+=============  =======  ==========  ========  =======  ========  =======  ========
+Unit           Cells    Hold cells  WC setup  WC hold  BC setup  BC hold  Time (s)
+=============  =======  ==========  ========  =======  ========  =======  ========
+tba_rx_regs    7,841    4,009       +383.77   +74.65   +587.27   +9.52    60
+tba_rx_timer   2,014    1,156       +562.62   +56.15   +677.47   +10.40   47
+tba_adc        8,365    3,992       +121.68   +72.27   +936.28   +8.55    72
+tba_ddc        46,261   31,605      +122.11   +72.57   +803.41   +8.45    126
+tba_rxwin      5,764    3,272       +448.49   +77.71   +629.13   +10.01   52
+tba_prach_occ  806      531         +709.28   +40.02   +748.21   +10.34   36
+tba_prach      130,850  101,821     +91.43    +67.84   +464.43   +8.13    312
+tba_rxsched    13,327   17,855      +467.86   +73.83   +689.26   +7.58    70
+tba_rxfft      46,156   20,185      +108.36   +62.77   +513.07   +1.79    133
+tba_rxpack     20,547   14,630      +393.37   +74.93   +601.51   +7.41    74
+tba_rxdma      31,300   40,897      +138.74   +74.86   +549.92   +8.98    94
+tba_rx_pool    13,184   3,086       +854.29   +84.73   +1100.47  +11.90   101
+tba_fh_cdc     7,408    5,666       +696.76   +72.19   +743.75   +6.12    44
+tba_fh_regs    3,324    1,355       +244.68   +44.23   +554.12   +9.83    35
+=============  =======  ==========  ========  =======  ========  =======  ========
+
+The other downlink units of the first table were also laid out again from
+the same placement with the old limit of 20 %. ``tba_duc`` (BC hold
+-19.13 ps), ``tba_dma`` (-16.74 ps) and ``tba_regs`` (-12.36 ps) then failed
+as well. ``tba_timer``, ``tba_mix`` and ``tba_dac`` passed with WC setup and
+both hold slacks within 7 ps of those in the table, and ``tba_pool``, whose
+repair stays under the old limit, gave the same figures.
+
+The price is area. The delay cells come to between a fifth of the unit's own
+cells (``tba_pool``) and more than the unit's own cells (``tba_rxsched`` and
+``tba_rxdma``). Where they sit in the three units of the first table,
+traced from the routed netlists, follows the paths above.
+
+=========  ==========  =======================================================
+Unit       Hold cells  Largest groups, by the register they lead to
+=========  ==========  =======================================================
+tba_fft    17,850      8,051 the flip-flop delay lines (``shift_r``), the rest
+                       the butterflies' pipeline registers and the inputs
+tba_grid   8,339       3,404 the registers behind ``i_wbeat``,
+                       ``i_rb_written`` and ``i_job_start``, 2,188 the
+                       compressor's ``fifo_word_r``, ``rb_data_r`` and
+                       ``hold_r``
+tba_cpw    22,525      8,186 the window bank (``u_bank.bank_r``) behind the
+                       registered load record, 3,846 the queue entries and
+                       their page masks behind ``i_play``
+=========  ==========  =======================================================
+
+Each input bit of ``tba_grid`` meets a single register, and the inputs of
+``tba_fft`` meet its sample register and a job table of a few entries (288
+endpoints), so registering them would gain little. In ``tba_cpw``,
+registering the hand-over record on entry, as was done for the table load,
+would leave only the record's own bits at the port and could save most of
+the 3,846 cells. It moves the queue's hand-over and lateness test by a
+cycle, though, and has not been done. ``tba_cfr`` was not laid out with the
+new limit for these notes.
 
 Equivalence (``make equiv-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -49,3 +49,12 @@ export TNS_END_PERCENT = 100
 # of detailed routing and extraction leave no hold path negative at the fast
 # corner.
 export HOLD_SLACK_MARGIN = 10
+
+# Hold repair after the clock tree and after global routing may add as many
+# buffers as the unit has cells. Inputs are held against the whole clock
+# tree, and registers that follow one another directly miss at the fast
+# corner, so most units need more than the default limit of 20 %. Stopping
+# there leaves hold negative, or mended later at the expense of setup.
+export TBA_HOLD_BUFFER_PERCENT = 100
+export PRE_CTS_TCL             = $(TBA_SYN_DIR)hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL    = $(TBA_SYN_DIR)hold_buffers.tcl
