@@ -19,6 +19,7 @@ class tba_fh_driver;
   bit [7:0]          seq[8];     // next SEQ_ID of each stream's eAxC
   int                clock_khz = 390625;
   bit                wait_core;  // start the next frame as soon as the core reset has ended
+  longint            fh_cycle;   // stream clock cycles since the run began
 
   function new(virtual tba_fh_if vif, virtual tba_ctl_if ctl);
     this.vif = vif;
@@ -64,6 +65,7 @@ class tba_fh_driver;
     drive_idle();
     forever begin
       @(posedge vif.clk);
+      fh_cycle++;
       // cycles since the later reset ended, counted for the beat driven now
       if (reset_req > 1 || (reset_req == 1 && !start_after_reset) || ctl.rst_n !== 1'b1) quiet = -1;
       else if (quiet < 0) begin
@@ -117,6 +119,8 @@ class tba_fh_driver;
         end
         cur.cfg = cfg;
         cur.first_cycle = ctl.cycle;
+        cur.fh_first = fh_cycle;
+        cur.n_sent_bytes = cur.bytes.size();
         cur.clock_khz = clock_khz;
         cur.fh_since_reset = quiet;
         cur.core_since_reset = ctl.cycle - reset_end;
@@ -151,6 +155,7 @@ class tba_fh_driver;
         beat++;
         if (beat == n_beat) begin
           cur.last_cycle = ctl.cycle;
+          cur.fh_last = fh_cycle;
           gap = no_ifg ? 0 : (cur.bytes.size() + 20 + 7) / 8 - n_beat;
           cur = null;
           idle_since = ctl.cycle;

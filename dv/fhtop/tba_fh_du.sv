@@ -21,6 +21,7 @@ class tba_fh_du;
   int           bfp_mode = 2;        // 0 uncompressed, 1 BFP, 2 mixed by section
   int           max_len[$] = '{1500, 9000};
   int           max_sections = 3;
+  bit           random_cuts = 1;     // end a section early now and then
   int           ant_mode[4] = '{0, 0, 0, 0};
   bit           stream_on[8] = '{default: 1};
   bit           sched_only;          // send a random part of each symbol's RBs
@@ -113,7 +114,7 @@ class tba_fh_du;
         while (i + run < rbs.size() && rbs[i+run] == rbs[i] + run) run++;
         n = (run < fit) ? run : fit;
         // a random cut now and then, so that sections do not always end at a frame's end
-        if (n > 1 && $urandom_range(3) == 0) n = $urandom_range(n, 1);
+        if (n > 1 && random_cuts && $urandom_range(3) == 0) n = $urandom_range(n, 1);
         f.sections.push_back(new_section(rbs[i], n, bfp, x.n_rb, grid));
         room -= 4 + (comp_hdr ? 2 : 0) + n * per;
         i += n;

@@ -168,6 +168,9 @@ class tba_fh_frame;
   byte unsigned bytes[$];
   longint    first_cycle = -1;
   longint    last_cycle = -1;
+  longint    fh_first = -1;  // stream clock cycle of the first beat
+  longint    fh_last = -1;   // and of the last
+  int        n_sent_bytes;   // length on the port, kept after the bytes are dropped
   bit        sent;
   bit        cut_reset;    // the stream reset came in the middle of it
   bit        cut_core;     // a core reset came in the middle of it

@@ -117,6 +117,8 @@ class tba_fh_tests extends tba_test_base;
       "seal_cut": seal_cut(cfg, fcfg);
       "tdd": tdd(cfg, fcfg);
       "sched_only": sched_only(cfg, fcfg);
+      "min_frames": min_frames(cfg, fcfg);
+      "reset_on_cadence": reset_on_cadence(cfg, fcfg);
       "regmap": begin
         tba_fh_regmap t = new(fenv);
         t.run(name);
@@ -142,6 +144,7 @@ class tba_fh_tests extends tba_test_base;
       "err_time": shape_err_time(du, x, frames);
       "tdd": shape_tdd(du, x, frames);
       "hold": shape_hold(du, x, frames);
+      "back_to_back": du.t0_next = tba_fh_model::out_time(x) - tba_fh_model::WIN_OPEN + 50;
       default: ;
     endcase
     last_sym[x.car] = x;
@@ -1091,5 +1094,296 @@ class tba_fh_tests extends tba_test_base;
     fenv.du.comp_hdr = 1;
     traffic(length);
     finish(length);
+  endtask
+
+  // MINIMUM FRAMES
+  // Both carriers at 100 RBs, every symbol sent as BFP frames of +prbs PRBs
+  // with udCompHdr. One PRB makes the 60-byte minimum frame, 8 beats and 2
+  // idle. The two carriers' frames of a symbol are mixed into one burst that
+  // starts as the window opens and runs back to back at the minimum gap, at
+  // the full rate of the stream clock. Every frame must commit.
+  task min_frames(tba_cfg cfg, tba_fh_cfg fcfg);
+    int     n_prb = 1;
+    int     n_sym = 13;
+    int     per_sym;
+    int     n_pairs = 0;
+    int     n_gap_bad = 0;
+    int     n_beat_bad = 0;
+    int     n_len_bad = 0;
+    int     n_bursts = 1;
+    int     n_sent;
+    int     head = 14 + 4 + 8 + 4 + 2;  // Ethernet, eCPRI, O-RAN, section header and udCompHdr
+    real    mhz = 390.625;
+    bit     sym0_sent = 0;
+    longint irq_at = -1;
+    int     irq_frames;
+    tba_fh_frame sent[$];
+    void'($value$plusargs("prbs=%d", n_prb));
+    void'($value$plusargs("symbols=%d", n_sym));
+    void'($value$plusargs("fh_mhz=%f", mhz));
+    if (n_prb < 1 || n_prb > 4 || n_sym < 0 || n_sym > 139) begin
+      env.error($sformatf("+prbs=%0d or +symbols=%0d out of range", n_prb, n_sym));
+      return;
+    end
+    pick_clock('{mhz});
+    // the specified rate itself, with no slowing to 25 Gb/s on a faster clock
+    fenv.drv.line_gaps = 0;
+    cfg.car_en = '{1, 1};
+    cfg.n_rb = '{100, 100};
+    cfg.fft_shift = '{tba_cfg::shift_for(100), tba_cfg::shift_for(100)};
+    cfg.nco[0] = 32'hEC00_0000;
+    cfg.nco[1] = 32'h1400_0000;
+    epoch(cfg, fcfg, 40000 * longint'(n_sym + 3) + 100000);
+
+    // The run ends 10,000 cycles before the output time of symbol n_sym, after
+    // its burst and before the next one, so symbols 0 to n_sym are sent whole.
+    length = tba_fh_model::out_time(env.model.syms[0][n_sym]) - 10000 - p;
+    length = cycles(length);
+    $display("[test] frames of %0d PRB, symbols 0 to %0d, run of %0d cycles", n_prb, n_sym, length);
+    fenv.du.bfp_mode = 1;
+    fenv.du.comp_hdr = 1;
+    fenv.du.vlan_tag = 0;
+    fenv.du.max_len = '{head + n_prb * tba_fh_pkg::PRB_BYTES_BFP};
+    fenv.du.max_sections = 1;
+    fenv.du.random_cuts = 0;
+    fenv.du.gaps_pct = 0;
+    shape_kind = "back_to_back";
+    begin
+      tba_fh_inject h = new(this);
+      fenv.du.hook = h;
+    end
+    traffic(length);
+
+    // no interrupt is due, as nothing goes missing or overflows
+    fork
+      begin
+        wait (env.ctl.irq === 1'b1);
+        irq_at = env.ctl.cycle;
+        irq_frames = fenv.drv.sent.size();
+      end
+    join_none
+    env.wait_until(p + length);
+    if (irq_at >= 0) $display("[test] o_irq high from cycle %0d, when %0d frames had started", irq_at, irq_frames);
+    fenv.fh_check();
+    expect_clean();
+    if (irq_at >= 0) env.error($sformatf("o_irq high from cycle %0d", irq_at));
+
+    // every frame on time, and the bursts as meant
+    sent = fenv.drv.sent;
+    n_sent = sent.size();
+    per_sym = 8 * ((100 + n_prb - 1) / n_prb);
+    if (fenv.fhm.cnt[tba_fh_pkg::FH_CNT_RECEIVED] != n_sent || fenv.fhm.cnt[tba_fh_pkg::FH_CNT_ON_TIME] != n_sent)
+      env.error($sformatf("%0d frames sent, %0d received and %0d on time", n_sent,
+                          fenv.fhm.cnt[tba_fh_pkg::FH_CNT_RECEIVED], fenv.fhm.cnt[tba_fh_pkg::FH_CNT_ON_TIME]));
+    if (n_sent != per_sym * (n_sym + 1))
+      env.error($sformatf("%0d frames sent, %0d meant", n_sent, per_sym * (n_sym + 1)));
+    foreach (sent[i]) begin
+      tba_fh_frame f = sent[i];
+      int          n = f.sections[0].count;
+      if (f.sym == 0) sym0_sent = 1;
+      if (f.sections.size() != 1 || f.n_sent_bytes != head + n * tba_fh_pkg::PRB_BYTES_BFP ||
+          (n != n_prb && f.sections[0].start + n != 100)) begin
+        n_len_bad++;
+        if (n_len_bad <= 5) env.error($sformatf("%s: not a frame of %0d PRB", f.describe(), n_prb));
+      end
+      if (f.fh_last - f.fh_first + 1 != (f.n_sent_bytes + 7) / 8) begin
+        n_beat_bad++;
+        if (n_beat_bad <= 5) env.error($sformatf("%s: idle cycles inside the frame", f.describe()));
+      end
+      if (i == 0) continue;
+      // a frame waiting when the one before ended follows it at the minimum gap
+      if (f.not_before > sent[i-1].last_cycle) begin
+        n_bursts++;
+        continue;
+      end
+      n_pairs++;
+      if (f.fh_first - sent[i-1].fh_last - 1 != (sent[i-1].n_sent_bytes + 20 + 7) / 8 - (sent[i-1].n_sent_bytes + 7) / 8) begin
+        n_gap_bad++;
+        if (n_gap_bad <= 5)
+          env.error($sformatf("%s: %0d idle cycles after the frame before", f.describe(),
+                              f.fh_first - sent[i-1].fh_last - 1));
+      end
+    end
+    if (!sym0_sent) env.error("no frame of symbol 0 sent");
+    if (n_bursts != n_sym + 1 || n_pairs != (per_sym - 1) * (n_sym + 1))
+      env.error($sformatf("%0d bursts and %0d frames at the minimum gap, %0d and %0d meant", n_bursts, n_pairs,
+                          n_sym + 1, (per_sym - 1) * (n_sym + 1)));
+    $display("[test] %0d frames in %0d bursts of %0d at %0.3f MHz, %0d at the minimum gap, %0d with a longer gap",
+             n_sent, n_bursts, per_sym, fenv.du.fh_mhz, n_pairs - n_gap_bad, n_gap_bad);
+    env.finish(p, p + length);
+    env.summary(name);
+  endtask
+
+  // RESET ON THE DAC CADENCE
+  // Carrier 0 on air, then a core reset whose first cycle falls on one phase
+  // of the 4-cycle DAC grid, once for each phase (phase 0 has o_dac_valid
+  // due). Every ready and valid output must be low in every reset cycle, the
+  // first included. In the first cycle after the reset a register write and
+  // a read are offered together and a frame starts on the stream. That frame
+  // is dropped whole, and the frame after it is taken and counted. The lock
+  // after each reset carries traffic that must commit and reach the DAC ports
+  // as the model says.
+  task reset_on_cadence(tba_cfg cfg, tba_fh_cfg fcfg);
+    virtual tba_axil_if vif = env.bus.vif;
+    pick_clock('{390.625, 402.84});
+    cfg.car_en = '{1, 0};
+    cfg.n_rb = '{25, 25};
+    cfg.fft_shift = '{tba_cfg::shift_for(25), tba_cfg::shift_for(25)};
+    for (int phase = 0; phase <= 4; phase++) begin
+      longint      last;
+      longint      cut;
+      longint      rel;
+      longint      aw_at = -1;
+      longint      w_at = -1;
+      longint      ar_at = -1;
+      longint      b_at = -1;
+      longint      r_at = -1;
+      bit [1:0]    bresp;
+      bit [1:0]    rresp;
+      bit [31:0]   rdata;
+      bit [31:0]   v;
+      bit [11:0]   vlan = 12'($urandom_range(4094, 1));
+      int          n_high = 0;
+      tba_fh_frame a;
+      tba_fh_frame b;
+
+      // symbol 0 reaches the DAC ports whole before the reset
+      length = 120000;
+      fenv.du.stop = 0;
+      fenv.drv.hold = 0;
+      epoch(cfg, fcfg, length);
+      fenv.du.bfp_mode = 2;
+      traffic(length, '{1, 0});
+      if (phase == 4) begin
+        finish(length);
+        return;
+      end
+
+      // the lock's own checks, with the cadence still running
+      env.wait_until(p + length + $urandom_range(3));
+      fenv.fh_check();
+      env.sb.check(p, p + length);
+      if (env.mon.cyc_q.size() == 0 || env.mon.cyc_q[$] < p) begin
+        env.error($sformatf("phase %0d: no DAC valid after the lock at %0d", phase, p));
+        continue;
+      end
+
+      // stop the unit, the pulses and software
+      fenv.du.stop = 1;
+      fenv.drv.queue.delete();
+      env.pulse.next_pulse = -1;
+      a = fenv.du.good_frame(2 * $urandom_range(3), env.model.syms[0][0], 0, 4, 1);
+      a.not_before = 0;
+      a.build();
+      b = fenv.du.good_frame(2 * $urandom_range(3) + 1, env.model.syms[0][0], 0, 4, 1);
+      b.when = WHEN_ANY;
+      b.not_before = 0;
+      b.build();
+      env.bus.lock();
+
+      // The reset is driven at the negedge inside the chosen cycle, so the
+      // design sees it at the posedge that ends that cycle.
+      @(negedge env.ctl.clk);
+      last = env.mon.cyc_q[$];
+      while (((env.ctl.cycle - last) & 3) != phase) @(negedge env.ctl.clk);
+      cut = env.ctl.cycle;
+      if (phase == 0 && env.mon.cyc_q[$] != cut - 4)
+        env.error($sformatf("phase 0: DAC valid not running before the reset in cycle %0d (last at %0d)", cut,
+                            env.mon.cyc_q[$]));
+      env.ctl.rst_n <= 1'b0;
+
+      // every reset cycle, the first one included
+      for (int k = 0; k < 16; k++) begin
+        @(posedge env.ctl.clk);
+        if (vif.awready !== 1'b0 || vif.wready !== 1'b0 || vif.bvalid !== 1'b0 || vif.arready !== 1'b0 ||
+            vif.rvalid !== 1'b0 || env.ctl.dac_valid !== 1'b0) begin
+          n_high++;
+          env.error($sformatf("phase %0d: reset cycle %0d: awready %b wready %b bvalid %b arready %b rvalid %b dac valid %b",
+                              phase, k, vif.awready, vif.wready, vif.bvalid, vif.arready, vif.rvalid,
+                              env.ctl.dac_valid));
+        end
+      end
+      $display("[test] phase %0d: reset from cycle %0d, an output high in %0d of 16 reset cycles", phase, cut,
+               n_high);
+
+      // the page is back at its reset values, and the stream waits for the reset's end
+      @(negedge env.ctl.clk);
+      fenv.fhm.reset_counts();
+      fenv.drv.cfg = new();
+      fenv.drv.cfg.vlan = vlan;
+      fenv.fcfg = fenv.drv.cfg;
+      fenv.drv.queue.push_front(b);
+      fenv.drv.queue.push_front(a);
+      fenv.drv.hold = 0;
+      fenv.drv.wait_core = 1;
+
+      // first cycle after the reset: a write of FH_VLAN and a read of ID together
+      env.ctl.rst_n <= 1'b1;
+      vif.awvalid <= 1'b1;
+      vif.awaddr <= tba_fh_pkg::REG_FH_VLAN;
+      vif.awprot <= '0;
+      vif.wvalid <= 1'b1;
+      vif.wdata <= {20'd0, vlan};
+      vif.wstrb <= 4'hF;
+      vif.bready <= 1'b1;
+      vif.arvalid <= 1'b1;
+      vif.araddr <= tba_pkg::REG_ID;
+      vif.arprot <= '0;
+      vif.rready <= 1'b1;
+      rel = env.ctl.cycle;
+      while (b_at < 0 || r_at < 0) begin
+        bit aw_now;
+        bit w_now;
+        bit ar_now;
+        @(posedge env.ctl.clk);
+        if (env.ctl.cycle - rel > 100) begin
+          env.error($sformatf("phase %0d: access in the first cycle after the reset not answered (aw %0d w %0d ar %0d)",
+                              phase, aw_at, w_at, ar_at));
+          break;
+        end
+        aw_now = vif.awvalid && vif.awready;
+        w_now = vif.wvalid && vif.wready;
+        ar_now = vif.arvalid && vif.arready;
+        if (aw_now) aw_at = env.ctl.cycle;
+        if (w_now) w_at = env.ctl.cycle;
+        if (ar_now) ar_at = env.ctl.cycle;
+        if (vif.bvalid && b_at < 0) begin
+          b_at = env.ctl.cycle;
+          bresp = vif.bresp;
+        end
+        if (vif.rvalid && r_at < 0) begin
+          r_at = env.ctl.cycle;
+          rresp = vif.rresp;
+          rdata = vif.rdata;
+        end
+        @(negedge env.ctl.clk);
+        if (aw_now) vif.awvalid <= 1'b0;
+        if (w_now) vif.wvalid <= 1'b0;
+        if (ar_now) vif.arvalid <= 1'b0;
+        if (b_at >= 0) vif.bready <= 1'b0;
+        if (r_at >= 0) vif.rready <= 1'b0;
+      end
+      @(negedge env.ctl.clk);
+      env.bus.idle();
+      env.bus.busy = 0;
+      $display("[test] phase %0d: after the reset in cycle %0d, AW %0d W %0d AR %0d B %0d R %0d", phase, rel, aw_at,
+               w_at, ar_at, b_at, r_at);
+      if (b_at >= 0 && (b_at != (aw_at > w_at ? aw_at : w_at) + 1 || bresp != 2'b00))
+        env.error($sformatf("phase %0d: write response %0d in cycle %0d, handshakes in %0d and %0d", phase, bresp,
+                            b_at, aw_at, w_at));
+      if (r_at >= 0 && (r_at != ar_at + 3 || rresp != 2'b00 || rdata != env.block_id))
+        env.error($sformatf("phase %0d: read of ID gave %h response %0d in cycle %0d, AR in %0d", phase, rdata, rresp,
+                            r_at, ar_at));
+      env.bus.rd(tba_fh_pkg::REG_FH_VLAN, v);
+      if (v != {20'd0, vlan}) env.error($sformatf("phase %0d: FH_VLAN reads %h after the write of %h", phase, v, vlan));
+
+      // the frame of the first cycle is dropped whole, the next one counts in FH_RECEIVED alone
+      while (b.last_cycle < 0) @(negedge env.ctl.clk);
+      if (a.fh_since_reset != 0)
+        env.error($sformatf("phase %0d: the first frame started %0d stream cycles after the reset", phase,
+                            a.fh_since_reset));
+      fenv.fh_check();
+      repeat (100) @(negedge env.ctl.clk);
+    end
   endtask
 endclass
