@@ -19,6 +19,41 @@ module tba_cfr
   localparam int unsigned PEND_W = 4;
   localparam int unsigned PULSE_BANKS = 2;
 
+  // INPUT REGISTERS
+  // Reset, lock and the table load record are registered on entry, so that
+  // few flops see the hold paths from these ports, which are timed against
+  // the whole clock tree. The unit therefore leaves reset, and a load hands
+  // its bank over, one cycle later than the ports show. The registered lock
+  // clears the first stage past its input and the whole second stage. No
+  // sample can reach that state in the cycle after a lock, because the unit
+  // is drained by then.
+  logic          rst_n_r;
+  logic          lock_r;
+  tbl_wr_t       tbl_wr_r;
+  logic    [6:0] pulse_len_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_r         <= 1'b0;
+      tbl_wr_r.valid <= 1'b0;
+    end else begin
+      lock_r         <= i_lock;
+      tbl_wr_r.valid <= i_tbl_wr.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tbl_wr_r.id   <= i_tbl_wr.id;
+    tbl_wr_r.tap  <= i_tbl_wr.tap;
+    tbl_wr_r.last <= i_tbl_wr.last;
+    tbl_wr_r.data <= i_tbl_wr.data;
+    pulse_len_r   <= i_cfg.cfr_pulse_len;
+  end
+
   // PULSE BANKS
   // A table load fills the bank that is not the latest and hands it over
   // with its last tap. The stages pick their bank at their own markers.
@@ -31,19 +66,19 @@ module tba_cfr
   logic [      TAP_W-1:0]                       last_tap_in;
 
   assign fill = !latest_r;
-  assign pulse_wr = i_tbl_wr.valid && i_tbl_wr.id == TBL_PULSE;
+  assign pulse_wr = tbl_wr_r.valid && tbl_wr_r.id == TBL_PULSE;
 
   // A length of 0 acts as 1 and one above the table as the whole table
-  assign last_tap_in = (i_cfg.cfr_pulse_len == '0) ? '0
-                     : (i_cfg.cfr_pulse_len > 7'(PULSE_TAPS)) ? TAP_W'(PULSE_TAPS - 1)
-                     : TAP_W'(i_cfg.cfr_pulse_len - 7'd1);
+  assign last_tap_in = (pulse_len_r == '0) ? '0
+                     : (pulse_len_r > 7'(PULSE_TAPS)) ? TAP_W'(PULSE_TAPS - 1)
+                     : TAP_W'(pulse_len_r - 7'd1);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       last_tap_r <= '0;
       loaded_r   <= '0;
       latest_r   <= 1'b0;
-    end else if (pulse_wr && i_tbl_wr.last) begin
+    end else if (pulse_wr && tbl_wr_r.last) begin
       last_tap_r[fill] <= last_tap_in;
       loaded_r[fill]   <= 1'b1;
       latest_r         <= fill;
@@ -51,7 +86,7 @@ module tba_cfr
   end
 
   always_ff @(posedge i_clk) begin
-    if (pulse_wr) pulse_r[fill][i_tbl_wr.tap] <= i_tbl_wr.data;
+    if (pulse_wr) pulse_r[fill][tbl_wr_r.tap] <= tbl_wr_r.data;
   end
 
   // STAGES
@@ -66,8 +101,9 @@ module tba_cfr
         .BANKS(PULSE_BANKS)
     ) u_stage (
         .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_lock        (i_lock),
+        .i_rst_n       (rst_n_r),
+        .i_lock        ((s == 0) ? i_lock : lock_r),
+        .i_lock_late   (lock_r),
         .i_thresh      (i_cfg.cfr_thresh[s]),
         .i_bypass      (i_cfg.cfr_bypass[s]),
         .i_pulse       (pulse_r),
@@ -102,7 +138,7 @@ module tba_cfr
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n_r) begin
       skip_pend_r <= '0;
       sat_pend_r  <= '0;
       skip_evt_r  <= 1'b0;
@@ -131,8 +167,8 @@ module tba_cfr
   // Loads are whole tables, so every pulse load ends on tap 63
   a_pulse_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pulse_wr |-> (i_tbl_wr.last == (i_tbl_wr.tap == TAP_W'(PULSE_TAPS - 1))))
-  else $error("tba_cfr: pulse load ends at tap %0d", i_tbl_wr.tap);
+      pulse_wr |-> (tbl_wr_r.last == (tbl_wr_r.tap == TAP_W'(PULSE_TAPS - 1))))
+  else $error("tba_cfr: pulse load ends at tap %0d", tbl_wr_r.tap);
 
   for (genvar s = 0; s < N_STAGE; s++) begin : g_fill_check
     a_fill_idle :

@@ -14,6 +14,7 @@ module tba_cfr_cordic
   localparam int unsigned W = 22;
   localparam int unsigned GUARD = 2;
   localparam logic [15:0] INV_K2_Q16 = 16'd24166;  // 1 / K^2 for K = 1.64676
+  localparam int unsigned SCALE_PART_W = W + 8;
 
   // Vectoring rotates x onto the positive real axis and keeps the direction
   // of every micro-rotation; rotating (|x| - A, 0) back through the same
@@ -50,18 +51,21 @@ module tba_cfr_cordic
   end
 
   // EXCESS AND GAIN CORRECTION
-  logic signed [   W-1:0] excess_r;
-  logic        [  W+15:0] scaled_r;
-  logic        [  W+15:0] scaled2_r;
-  logic        [ITER-1:0] dir_e_r   [3];
-  logic        [     2:0] flip_e_r;
+  // The gain product is split by the bytes of 1 / K^2 over two cycles
+  logic signed [           W-1:0] excess_r;
+  logic        [SCALE_PART_W-1:0] scaled_hi_r;
+  logic        [SCALE_PART_W-1:0] scaled_lo_r;
+  logic        [          W+15:0] scaled2_r;
+  logic        [        ITER-1:0] dir_e_r     [3];
+  logic        [             2:0] flip_e_r;
 
   always_ff @(posedge i_clk) begin
     logic signed [W:0] diff;
     diff = {vec_i_r[ITER][W-1], vec_i_r[ITER]} - $signed({1'b0, i_ka});
     excess_r    <= (diff < 0) ? '0 : W'(diff);
-    scaled_r    <= (W + 16)'(excess_r) * (W + 16)'(INV_K2_Q16);
-    scaled2_r   <= scaled_r;
+    scaled_hi_r <= SCALE_PART_W'(excess_r) * SCALE_PART_W'(INV_K2_Q16[15:8]);
+    scaled_lo_r <= SCALE_PART_W'(excess_r) * SCALE_PART_W'(INV_K2_Q16[7:0]);
+    scaled2_r   <= ((W + 16)'(scaled_hi_r) << 8) + (W + 16)'(scaled_lo_r);
     dir_e_r[0]  <= dir_r[ITER];
     dir_e_r[1]  <= dir_e_r[0];
     dir_e_r[2]  <= dir_e_r[1];

@@ -6,7 +6,8 @@ module tba_cfr_stage
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
-    input  logic                                        i_lock,
+    input  logic                                        i_lock,          // stage input side
+    input  logic                                        i_lock_late,     // one cycle later
     input  logic      [     15:0]                       i_thresh,        // frame bank, s2.13 units
     input  logic                                        i_bypass,        // frame bank
     input  logic      [BANKS-1:0][PULSE_TAPS-1:0][31:0] i_pulse,         // pulse banks, s1.14
@@ -30,7 +31,8 @@ module tba_cfr_stage
   localparam int unsigned SUM_W = 40;
   localparam int unsigned CORDIC_LAT = 29;
   localparam int unsigned KA_STAGE = 13;
-  localparam int unsigned MAG_STAGE = 3;  // |x|^2 valid
+  localparam int unsigned MAG_STAGE = 5;  // |x|^2 valid
+  localparam int unsigned SQ_READ_STAGE = 2;  // threshold slot read for A^2
   localparam int unsigned ALLOC_STAGE = 32;
   localparam int unsigned LEAD = 32;  // samples from allocation to the generator stage
   localparam int unsigned GEN_STAGE = ALLOC_STAGE + 4 * LEAD;
@@ -106,38 +108,69 @@ module tba_cfr_stage
       };
       for (int s = 2; s <= ALLOC_STAGE; s++) begin
         tag_r[s] <= tag_r[s-1];
-        if (i_lock) tag_r[s].valid <= 1'b0;
+        if (i_lock_late) tag_r[s].valid <= 1'b0;
       end
     end
   end
 
   // THRESHOLD PRODUCTS
-  // A^2 meets the sample's |x|^2 and K A meets it at the CORDIC excess step
-  logic [THRESH_W-1:0] sq_thresh_r;
-  logic [THRESH_W-1:0] ka_thresh_r;
-  logic [   MAG_W-1:0] thresh_sq_r;
-  logic [        21:0] ka_r;
+  // A^2 meets the sample's |x|^2 and K A meets it at the CORDIC excess step.
+  // Both are built from byte-wide partial products in the cycle of the slot
+  // read and summed in the next one.
+  localparam int unsigned KA_PART_W = 8 + $bits(K_Q12);
+  logic [ THRESH_W-1:0] sq_thresh;
+  logic [ THRESH_W-1:0] ka_thresh;
+  logic [         15:0] thresh_hh_r;  // upper byte squared
+  logic [         15:0] thresh_hl_r;  // upper byte x lower byte
+  logic [         15:0] thresh_ll_r;  // lower byte squared
+  logic [KA_PART_W-1:0] ka_hi_r;  // upper byte x K
+  logic [KA_PART_W-1:0] ka_lo_r;  // lower byte x K
+  logic [    MAG_W-1:0] thresh_sq3_r;
+  logic [    MAG_W-1:0] thresh_sq4_r;
+  logic [    MAG_W-1:0] thresh_sq_r;
+  logic [         21:0] ka_r;
+
+  assign sq_thresh = thresh_r[tag_r[SQ_READ_STAGE-1].ant][tag_r[SQ_READ_STAGE-1].slot];
+  assign ka_thresh = thresh_r[tag_r[KA_STAGE-2].ant][tag_r[KA_STAGE-2].slot];
 
   always_ff @(posedge i_clk) begin
-    sq_thresh_r <= thresh_r[tag_r[MAG_STAGE-2].ant][tag_r[MAG_STAGE-2].slot];
-    ka_thresh_r <= thresh_r[tag_r[KA_STAGE-2].ant][tag_r[KA_STAGE-2].slot];
-    thresh_sq_r <= MAG_W'(sq_thresh_r) * MAG_W'(sq_thresh_r);
-    ka_r        <= 22'((32'(ka_thresh_r) * 32'(K_Q12)) >> 10);
+    thresh_hh_r  <= sq_thresh[15:8] * sq_thresh[15:8];
+    thresh_hl_r  <= sq_thresh[15:8] * sq_thresh[7:0];
+    thresh_ll_r  <= sq_thresh[7:0] * sq_thresh[7:0];
+    thresh_sq3_r <= {thresh_hh_r, thresh_ll_r} + (MAG_W'(thresh_hl_r) << 9);
+    thresh_sq4_r <= thresh_sq3_r;
+    thresh_sq_r  <= thresh_sq4_r;
+    ka_hi_r      <= KA_PART_W'(ka_thresh[15:8]) * KA_PART_W'(K_Q12);
+    ka_lo_r      <= KA_PART_W'(ka_thresh[7:0]) * KA_PART_W'(K_Q12);
+    ka_r         <= 22'(((32'(ka_hi_r) << 8) + 32'(ka_lo_r)) >> 10);
   end
 
   // MAGNITUDE
-  logic signed [15:0] mag_i1_r;
-  logic signed [15:0] mag_q1_r;
-  logic [MAG_W-1:0] sq_i2_r;
-  logic [MAG_W-1:0] sq_q2_r;
-  logic [MAG_W-1:0] mag3_r;
+  // The squares are built from byte-wide partial products, and the sum of
+  // the squares runs in a low half one cycle ahead of the high half.
+  logic signed [15:0] mag_x1_r[2];  // I and Q
+  logic signed [15:0] mag_hh2_r[2];  // signed upper byte squared
+  logic signed [15:0] mag_hl2_r[2];  // signed upper byte x unsigned lower byte
+  logic [15:0] mag_ll2_r[2];  // lower byte squared
+  logic [MAG_W-1:0] sq3_r[2];
+  logic [MAG_W/2:0] mag_lo4_r;  // with carry
+  logic [MAG_W/2-1:0] sq_hi4_r[2];
+  logic [MAG_W-1:0] mag5_r;
 
   always_ff @(posedge i_clk) begin
-    mag_i1_r <= i_beat.iq.i;
-    mag_q1_r <= i_beat.iq.q;
-    sq_i2_r  <= MAG_W'(mag_i1_r * mag_i1_r);
-    sq_q2_r  <= MAG_W'(mag_q1_r * mag_q1_r);
-    mag3_r   <= sq_i2_r + sq_q2_r;
+    mag_x1_r[0] <= i_beat.iq.i;
+    mag_x1_r[1] <= i_beat.iq.q;
+    for (int c = 0; c < 2; c++) begin
+      mag_hh2_r[c] <= 16'($signed(mag_x1_r[c][15:8]) * $signed(mag_x1_r[c][15:8]));
+      mag_hl2_r[c] <= 16'($signed(mag_x1_r[c][15:8]) * $signed({1'b0, mag_x1_r[c][7:0]}));
+      mag_ll2_r[c] <= mag_x1_r[c][7:0] * mag_x1_r[c][7:0];
+      sq3_r[c]     <= {mag_hh2_r[c], mag_ll2_r[c]} + (MAG_W'(mag_hl2_r[c]) << 9);
+      sq_hi4_r[c]  <= sq3_r[c][MAG_W-1:MAG_W/2];
+    end
+    mag_lo4_r <= {1'b0, sq3_r[0][MAG_W/2-1:0]} + {1'b0, sq3_r[1][MAG_W/2-1:0]};
+    mag5_r <= {
+      sq_hi4_r[0] + sq_hi4_r[1] + (MAG_W / 2)'(mag_lo4_r[MAG_W/2]), mag_lo4_r[MAG_W/2-1:0]
+    };
   end
 
   // PEAK SEARCH
@@ -156,7 +189,7 @@ module tba_cfr_stage
   assign mag_ant = tag_r[MAG_STAGE].ant;
   assign peak_now = mag_valid && last_valid_r[mag_ant] && above_r[mag_ant]
                     && last_r[mag_ant] >= before_r[mag_ant]
-                    && last_r[mag_ant] > mag3_r;
+                    && last_r[mag_ant] > mag5_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -164,15 +197,15 @@ module tba_cfr_stage
       before_r     <= '0;
       above_r      <= '0;
       last_valid_r <= '0;
-    end else if (i_lock) begin
+    end else if (i_lock_late) begin
       last_r       <= '0;
       before_r     <= '0;
       above_r      <= '0;
       last_valid_r <= '0;
     end else if (mag_valid) begin
-      last_r[mag_ant]       <= mag3_r;
+      last_r[mag_ant]       <= mag5_r;
       before_r[mag_ant]     <= last_r[mag_ant];
-      above_r[mag_ant]      <= mag3_r > thresh_sq_r;
+      above_r[mag_ant]      <= mag5_r > thresh_sq_r;
       last_valid_r[mag_ant] <= 1'b1;
     end
   end
@@ -183,9 +216,9 @@ module tba_cfr_stage
     if (!i_rst_n) begin
       for (int s = MAG_STAGE + 5; s <= ALLOC_STAGE; s++) peak_r[s] <= 1'b0;
     end else begin
-      peak_r[MAG_STAGE+5] <= peak_now && !i_lock;
+      peak_r[MAG_STAGE+5] <= peak_now && !i_lock_late;
       for (int s = MAG_STAGE + 6; s <= ALLOC_STAGE; s++) begin
-        peak_r[s] <= peak_r[s-1] && !i_lock;
+        peak_r[s] <= peak_r[s-1] && !i_lock_late;
       end
     end
   end
@@ -327,7 +360,7 @@ module tba_cfr_stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       gen_active_r <= '0;
-    end else if (i_lock) begin
+    end else if (i_lock_late) begin
       gen_active_r <= '0;
     end else begin
       if (step_valid) begin
@@ -365,14 +398,21 @@ module tba_cfr_stage
   logic        [   N_GEN-1:0][7:0][31:0] group1_r;
   logic        [   N_GEN-1:0][2:0]       low1_r;
   logic        [   N_GEN-1:0]            on1_r;
-  logic signed [CANCEL_W-1:0]            can_i1_r [N_GEN];
-  logic signed [CANCEL_W-1:0]            can_q1_r [N_GEN];
-  cplx16_t                               tap2_r   [N_GEN];
-  logic signed [CANCEL_W-1:0]            can_i2_r [N_GEN];
-  logic signed [CANCEL_W-1:0]            can_q2_r [N_GEN];
+  logic signed [CANCEL_W-1:0]            can_i1_r    [N_GEN];
+  logic signed [CANCEL_W-1:0]            can_q1_r    [N_GEN];
+  cplx16_t                               tap2_r      [N_GEN];
+  // The Q cancellation value is multiplied by the negated tap, so that every
+  // tap register feeds a single product. A plain copy would be merged with
+  // the original by synthesis.
+  logic signed [        16:0]            tap_neg_i2_r[N_GEN];
+  logic signed [        16:0]            tap_neg_q2_r[N_GEN];
+  logic signed [CANCEL_W-1:0]            can_i2_r    [N_GEN];
+  logic signed [CANCEL_W-1:0]            can_q2_r    [N_GEN];
 
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < N_GEN; g++) begin
+      cplx16_t tap;
+      tap = on1_r[g] ? group1_r[g][low1_r[g]] : '0;
       low1_r[g]   <= tap_index[g][2:0];
       on1_r[g]    <= tap_on[g] && i_pulse_loaded[gen_bank[g]];
       // idle generators hold stale values, so their coefficient is forced to zero
@@ -381,54 +421,136 @@ module tba_cfr_stage
       for (int j = 0; j < 8; j++) begin
         group1_r[g][j] <= i_pulse[gen_bank[g]][{tap_index[g][5:3], 3'(j)}];
       end
-      tap2_r[g]   <= on1_r[g] ? group1_r[g][low1_r[g]] : '0;
+      tap2_r[g] <= tap;
+      tap_neg_i2_r[g] <= -17'(tap.i);
+      tap_neg_q2_r[g] <= -17'(tap.q);
       can_i2_r[g] <= can_i1_r[g];
       can_q2_r[g] <= can_q1_r[g];
     end
   end
 
   // PULSE PRODUCTS
-  logic signed [PROD_W-1:0] p_ii3_r    [N_GEN];
-  logic signed [PROD_W-1:0] p_qq3_r    [N_GEN];
-  logic signed [PROD_W-1:0] p_iq3_r    [N_GEN];
-  logic signed [PROD_W-1:0] p_qi3_r    [N_GEN];
-  logic signed [PROD_W-1:0] p_ii4_r    [N_GEN];
-  logic signed [PROD_W-1:0] p_qq4_r    [N_GEN];
-  logic signed [PROD_W-1:0] p_iq4_r    [N_GEN];
-  logic signed [PROD_W-1:0] p_qi4_r    [N_GEN];
-  logic signed [ SUM_W-1:0] term_i5_r  [N_GEN];
-  logic signed [ SUM_W-1:0] term_q5_r  [N_GEN];
-  logic signed [ SUM_W-1:0] pair_i6_r  [    2];
-  logic signed [ SUM_W-1:0] pair_q6_r  [    2];
-  logic signed [ SUM_W-1:0] total_i7_r;
-  logic signed [ SUM_W-1:0] total_q7_r;
-  logic signed [      23:0] corr_i8_r;
-  logic signed [      23:0] corr_q8_r;
+  // Each product is formed from four partial products, the halves of the
+  // cancellation value times the bytes of the tap. The sums after them run in
+  // a low part of 16 bits one cycle ahead of the high part, which takes the
+  // low part's carry, so that no carry chain is longer than 24 bits. Of the
+  // low total only bit 15 is kept, as the rounding carry.
+  localparam int unsigned N_PROD = 4;  // ii, -qq, iq, -qi
+  localparam int unsigned HALF_W = CANCEL_W / 2;
+  localparam int unsigned PART_W = HALF_W + 8;
+  localparam int unsigned LOW_W = 16;
+  localparam int unsigned PROD_HIGH_W = PROD_W - LOW_W;
+  localparam int unsigned SUM_HIGH_W = SUM_W - LOW_W;
+  localparam int unsigned P_II = 0;
+  localparam int unsigned P_QQ = 1;
+  localparam int unsigned P_IQ = 2;
+  localparam int unsigned P_QI = 3;
+
+  logic signed [PART_W-1:0] part_ll3_r[N_GEN][N_PROD];  // unsigned halves
+  logic signed [PART_W-1:0] part_lh3_r[N_GEN][N_PROD];  // low cancel half x high tap byte
+  logic signed [PART_W-1:0] part_hl3_r[N_GEN][N_PROD];  // high cancel half x low tap byte
+  logic signed [PART_W-1:0] part_hh3_r[N_GEN][N_PROD];  // signed halves
+  logic [LOW_W+1:0] prod_lo4_r[N_GEN][N_PROD];  // with a carry of two bits
+  logic [PART_W-LOW_W-1:0] top_ll4_r[N_GEN][N_PROD];
+  logic signed [PART_W-8-1:0] top_lh4_r[N_GEN][N_PROD];
+  logic signed [PART_W-(LOW_W-HALF_W)-1:0] top_hl4_r[N_GEN][N_PROD];
+  logic signed [PART_W-1:0] top_hh4_r[N_GEN][N_PROD];
+  logic signed [PROD_HIGH_W-1:0] prod_hi5_r[N_GEN][N_PROD];
+  logic [LOW_W:0] term_i_lo5_r[N_GEN];
+  logic [LOW_W:0] term_q_lo5_r[N_GEN];
+  logic [SUM_HIGH_W-1:0] term_i_hi6_r[N_GEN];
+  logic [SUM_HIGH_W-1:0] term_q_hi6_r[N_GEN];
+  logic [LOW_W:0] pair_i_lo6_r[2];
+  logic [LOW_W:0] pair_q_lo6_r[2];
+  logic [SUM_HIGH_W-1:0] pair_i_hi7_r[2];
+  logic [SUM_HIGH_W-1:0] pair_q_hi7_r[2];
+  logic [1:0] round_i7_r;  // total carry out of the low part, total bit 15
+  logic [1:0] round_q7_r;
+  logic signed [23:0] corr_i8_r;
+  logic signed [23:0] corr_q8_r;
+
+  logic signed [HALF_W:0] mul_cancel_lo[N_GEN][N_PROD];  // zero-extended
+  logic signed [HALF_W-1:0] mul_cancel_hi[N_GEN][N_PROD];
+  logic signed [8:0] mul_tap_lo[N_GEN][N_PROD];  // zero-extended
+  logic signed [8:0] mul_tap_hi[N_GEN][N_PROD];
+
+  always_comb begin
+    for (int g = 0; g < N_GEN; g++) begin
+      logic signed [CANCEL_W-1:0] cancel[N_PROD];
+      logic signed [16:0] tap[N_PROD];
+      cancel[P_II] = can_i2_r[g];
+      cancel[P_QQ] = can_q2_r[g];
+      cancel[P_IQ] = can_i2_r[g];
+      cancel[P_QI] = can_q2_r[g];
+      tap[P_II]    = 17'(tap2_r[g].i);
+      tap[P_QQ]    = tap_neg_q2_r[g];
+      tap[P_IQ]    = 17'(tap2_r[g].q);
+      tap[P_QI]    = tap_neg_i2_r[g];
+      for (int p = 0; p < N_PROD; p++) begin
+        mul_cancel_lo[g][p] = {1'b0, cancel[p][HALF_W-1:0]};
+        mul_cancel_hi[g][p] = cancel[p][CANCEL_W-1:HALF_W];
+        mul_tap_lo[g][p]    = {1'b0, tap[p][7:0]};
+        mul_tap_hi[g][p]    = tap[p][16:8];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < N_GEN; g++) begin
-      cplx16_t t;
-      t = tap2_r[g];
-      p_ii3_r[g]   <= PROD_W'(can_i2_r[g] * t.i);
-      p_qq3_r[g]   <= PROD_W'(can_q2_r[g] * t.q);
-      p_iq3_r[g]   <= PROD_W'(can_i2_r[g] * t.q);
-      p_qi3_r[g]   <= PROD_W'(can_q2_r[g] * t.i);
-      p_ii4_r[g]   <= p_ii3_r[g];
-      p_qq4_r[g]   <= p_qq3_r[g];
-      p_iq4_r[g]   <= p_iq3_r[g];
-      p_qi4_r[g]   <= p_qi3_r[g];
-      term_i5_r[g] <= SUM_W'(p_ii4_r[g]) - SUM_W'(p_qq4_r[g]);
-      term_q5_r[g] <= SUM_W'(p_iq4_r[g]) + SUM_W'(p_qi4_r[g]);
+      // partial products
+      for (int p = 0; p < N_PROD; p++) begin
+        part_ll3_r[g][p] <= PART_W'(mul_tap_lo[g][p] * mul_cancel_lo[g][p]);
+        part_lh3_r[g][p] <= PART_W'(mul_tap_hi[g][p] * mul_cancel_lo[g][p]);
+        part_hl3_r[g][p] <= PART_W'(mul_tap_lo[g][p] * mul_cancel_hi[g][p]);
+        part_hh3_r[g][p] <= PART_W'(mul_tap_hi[g][p] * mul_cancel_hi[g][p]);
+      end
+
+      // products, low part then high part
+      for (int p = 0; p < N_PROD; p++) begin
+        prod_lo4_r[g][p] <= (LOW_W + 2)'(part_ll3_r[g][p][LOW_W-1:0])
+                            + (LOW_W + 2)'({part_lh3_r[g][p][7:0], 8'd0})
+                            + (LOW_W + 2)'({part_hl3_r[g][p][LOW_W-HALF_W-1:0], HALF_W'(0)});
+        top_ll4_r[g][p] <= part_ll3_r[g][p][PART_W-1:LOW_W];
+        top_lh4_r[g][p] <= part_lh3_r[g][p][PART_W-1:8];
+        top_hl4_r[g][p] <= part_hl3_r[g][p][PART_W-1:LOW_W-HALF_W];
+        top_hh4_r[g][p] <= part_hh3_r[g][p];
+        prod_hi5_r[g][p] <= PROD_HIGH_W'(top_ll4_r[g][p]) + PROD_HIGH_W'(top_lh4_r[g][p])
+                            + PROD_HIGH_W'(top_hl4_r[g][p]) + (PROD_HIGH_W'(top_hh4_r[g][p]) << 2)
+                            + PROD_HIGH_W'(prod_lo4_r[g][p][LOW_W+1:LOW_W]);
+      end
+
+      // terms, low part then high part
+      term_i_lo5_r[g] <= {1'b0, prod_lo4_r[g][P_II][LOW_W-1:0]}
+                         + {1'b0, prod_lo4_r[g][P_QQ][LOW_W-1:0]};
+      term_q_lo5_r[g] <= {1'b0, prod_lo4_r[g][P_IQ][LOW_W-1:0]}
+                         + {1'b0, ~prod_lo4_r[g][P_QI][LOW_W-1:0]} + (LOW_W + 1)'(1);
+      term_i_hi6_r[g] <= SUM_HIGH_W'(prod_hi5_r[g][P_II]) + SUM_HIGH_W'(prod_hi5_r[g][P_QQ])
+                         + SUM_HIGH_W'(term_i_lo5_r[g][LOW_W]);
+      term_q_hi6_r[g] <= SUM_HIGH_W'(prod_hi5_r[g][P_IQ]) + ~SUM_HIGH_W'(prod_hi5_r[g][P_QI])
+                         + SUM_HIGH_W'(term_q_lo5_r[g][LOW_W]);
     end
+
+    // pairs, low part then high part
     for (int h = 0; h < 2; h++) begin
-      pair_i6_r[h] <= term_i5_r[2*h] + term_i5_r[2*h+1];
-      pair_q6_r[h] <= term_q5_r[2*h] + term_q5_r[2*h+1];
+      pair_i_lo6_r[h] <= {1'b0, term_i_lo5_r[2*h][LOW_W-1:0]}
+                         + {1'b0, term_i_lo5_r[2*h+1][LOW_W-1:0]};
+      pair_q_lo6_r[h] <= {1'b0, term_q_lo5_r[2*h][LOW_W-1:0]}
+                         + {1'b0, term_q_lo5_r[2*h+1][LOW_W-1:0]};
+      pair_i_hi7_r[h] <= term_i_hi6_r[2*h] + term_i_hi6_r[2*h+1]
+                         + SUM_HIGH_W'(pair_i_lo6_r[h][LOW_W]);
+      pair_q_hi7_r[h] <= term_q_hi6_r[2*h] + term_q_hi6_r[2*h+1]
+                         + SUM_HIGH_W'(pair_q_lo6_r[h][LOW_W]);
     end
-    total_i7_r <= pair_i6_r[0] + pair_i6_r[1];
-    total_q7_r <= pair_q6_r[0] + pair_q6_r[1];
-    // 2^-29 to s2.13, half up
-    corr_i8_r  <= 24'((total_i7_r + SUM_W'(32768)) >>> 16);
-    corr_q8_r  <= 24'((total_q7_r + SUM_W'(32768)) >>> 16);
+
+    // total and rounding, 2^-29 to s2.13, half up
+    round_i7_r <= 2'(({1'b0, pair_i_lo6_r[0][LOW_W-1:0]}
+                      + {1'b0, pair_i_lo6_r[1][LOW_W-1:0]}) >> (LOW_W - 1));
+    round_q7_r <= 2'(({1'b0, pair_q_lo6_r[0][LOW_W-1:0]}
+                      + {1'b0, pair_q_lo6_r[1][LOW_W-1:0]}) >> (LOW_W - 1));
+    corr_i8_r  <= pair_i_hi7_r[0] + pair_i_hi7_r[1]
+                  + SUM_HIGH_W'(round_i7_r[1]) + SUM_HIGH_W'(round_i7_r[0]);
+    corr_q8_r  <= pair_q_hi7_r[0] + pair_q_hi7_r[1]
+                  + SUM_HIGH_W'(round_q7_r[1]) + SUM_HIGH_W'(round_q7_r[0]);
   end
 
   // FLAGS TO THE ADD STAGE
@@ -481,7 +603,7 @@ module tba_cfr_stage
       sat_r  <= 1'b0;
       skip_r <= 1'b0;
     end else begin
-      beat_r.valid <= add_flags[4] && primed_r[OUT_STAGES-1] && !i_lock;
+      beat_r.valid <= add_flags[4] && primed_r[OUT_STAGES-1] && !i_lock_late;
       beat_r.ant   <= add_flags[3:2];
       beat_r.gate  <= add_flags[1];
       beat_r.sof   <= add_flags[0];
