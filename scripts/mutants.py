@@ -43,8 +43,8 @@ OPERATORS = [
     (r"!(?!=)", "!", ""),
 ]
 
-# A non-blocking assignment is no comparison
-ASSIGNMENT = re.compile(r"^\s*[A-Za-z_][\w.\[\]:+\-' ]*?\s*<=\s")
+# A non-blocking assignment is no comparison, also behind a one-line if
+ASSIGNMENT = re.compile(r"^\s*(?:if\s*\(.*\)\s*)?[A-Za-z_][\w.\[\]:+\-' ]*?\s*<=\s")
 
 CONTROL_UNITS = {"regs", "timer", "dma", "sched", "rx_regs", "rx_timer", "rxdma", "rxsched",
                  "fh_cdc", "fh_sym", "fh_regs"}
