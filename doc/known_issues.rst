@@ -281,14 +281,18 @@ reason.
        query is outstanding. The proofs cover those cycles to their depth.
    * - Fronthaul cases no run reaches
      - No run saturates a fronthaul counter or counts and clears one in the
-       same cycle, sends minimum frames back to back through the whole
-       ingress at 402.84 MHz, loses frames while an overflow mark waits for
-       room, or ends a frame with a last beat without TKEEP bits (the unit
+       same cycle, loses frames while an overflow mark waits for room, or ends a frame with a last beat without TKEEP bits (the unit
        runs of the parser send the last). The top-level model counts
        FH_DUPLICATE only in frames that commit, where the specification
        counts a refused PRB whether or not its frame commits later. No run
        sends a duplicate in a frame that then fails, so the two agree on
-       every run, but the model would be wrong on one.
+       every run, but the model would be wrong on one. The top-level
+       minimum-frame runs keep the 20 idle bytes in whole beats, so frames
+       of 88 and 144 bytes go at 14 and 21 beat times where the rate allows
+       13.5 and 20.5 on average. The 60- and 116-byte frames go at the exact
+       rate. The core side needs 12 cycles per one-PRB frame against 12.2 of
+       arrival at 402.84 MHz, so a stall beyond those the runs plant is
+       worked off only over about five frames per cycle of stall.
    * - Two-clock equivalence without the control rule
      - ``tba_fh_cdc`` and ``tba_fh_top`` have two clocks, and their
        equivalence jobs turn the control rule off, without which the check

@@ -9,22 +9,24 @@ the samples.
 ========  ========================================================================
 Cycle     Step
 ========  ========================================================================
-0 to 3    I^2 + Q^2
-7         peak decision for the sample before, when its successor arrives
+0 to 5    I^2 + Q^2 from byte-wide partial products
+9         peak decision for the sample before, when its successor arrives
 0 to 29   CORDIC: fold to the right half plane, 12 vectoring steps, excess
           K abs(x) - K A, times 1/K^2, 12 rotation steps back through the stored
           directions, unfold
 32        allocation: lowest free generator of the antenna, or skip
 160       generator step of the sample 32 steps behind the allocation
 161, 162  tap lookup, split into two eight-way selections
-163, 164  complex products of the four generators
-165, 166  per-generator sums and pair sums
-167, 168  total and rounding to s2.13
+163       partial products of the four generators (halves of the
+          cancellation value times the bytes of the tap)
+164-168   complex products, per-generator sums, pair sums, total and rounding
+          to s2.13, each sum in a low 16-bit part one cycle ahead of its high
+          part
 168       subtract from the delayed sample and saturate into the output register
 ========  ========================================================================
 
 The threshold enters the pipeline twice: A^2 is formed from a copy read at
-cycle 1 for the peak test at cycle 3, and K A from a copy read at cycle 11
+cycle 1 for the peak test at cycle 5, and K A from a copy read at cycle 11
 for the CORDIC excess at cycle 13.
 
 Allocation and the generator step see the same antenna in the same cycle
@@ -57,7 +59,9 @@ flag each) are shared by both stages.
 Frame settings
 ~~~~~~~~~~~~~~
 
-The table record writes the bank that is not the latest, tap by tap, and
+Reset, lock and the table record are registered on entry to the unit, so
+that few flip-flops see those ports. The table record writes the bank that
+is not the latest, tap by tap, one cycle after the tap is on the port, and
 the last tap stores the clamped length (as the last tap index, 6 bits) and
 makes the bank the latest. The banks are plain flops without reset, because
 both stages read four taps each per cycle. A per-bank loaded flag (reset)
