@@ -174,12 +174,12 @@ class tba_tests extends tba_test_base;
         tables.run(name, cfg);
         return;
       end
-      "reset_on_cadence": begin
+      "reset_on_cadence", "stop_by_enable", "stop_by_abort", "abort_idle_ring": begin
         tba_ringstop_tests ringstop = new(env);
         ringstop.run(name, cfg);
         return;
       end
-      "flush_idle_ring": begin
+      "flush_idle_ring", "flush_abort_grid", "flush_abort_runs": begin
         tba_flush_tests flush = new(env);
         flush.run(name, cfg);
         return;
