@@ -19,6 +19,7 @@ sys.path.insert(0, str(ROOT / "scripts"))
 from runlog import run_logged  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+LEFT = ROOT / "dv" / "mutants" / "left.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "column", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line: a pattern, the
@@ -506,8 +507,10 @@ def main():
             print(f"{len(table)} mutants drawn into {TABLE.relative_to(ROOT)}")
             return 0
         existing = read_table()
-        taken = {(r["file"], r["line"]) for r in existing}
-        last = max(int(r["id"][1:]) for r in existing)
+        # Rows that left the table keep their ids and lines out of later draws
+        gone = read_table(LEFT) if LEFT.exists() else []
+        taken = {(r["file"], r["line"]) for r in existing + gone}
+        last = max(int(r["id"][1:]) for r in existing + gone)
         seed = 7411 + last
         drawn = [r for r in draw(args.count * 4, seed, tests, args.kind, args.unit,
                                  ROOT / args.build)
