@@ -318,8 +318,40 @@ endpoints), so registering them would gain little. In ``tba_cpw``,
 registering the hand-over record on entry, as was done for the table load,
 would leave only the record's own bits at the port and could save most of
 the 3,846 cells. It moves the queue's hand-over and lateness test by a
-cycle, though, and has not been done. ``tba_cfr`` was not laid out with the
-new limit for these notes.
+cycle, though, and has not been done.
+
+Units changed after commit 5bab6d2 (``tba_sched``, ``tba_cfr``,
+``tba_fh_parse``, ``tba_fh_prb`` and ``tba_fh_sym``) and ``tba_dma_regs``,
+which the runs above left out, were laid out on the RTL of commit b29adb3,
+the RTL of this landing, with the same settings and the warning option.
+Every one passes with no router violation, wires on every signal net and
+its routed netlist proved equal to its RTL. With the two tables above this
+covers all 30 units of ``make pnr`` at the present constraints.
+
+============  =======  ==========  ========  =======  ========  =======  ========
+Unit          Cells    Hold cells  WC setup  WC hold  BC setup  BC hold  Time (s)
+============  =======  ==========  ========  =======  ========  =======  ========
+tba_cfr       101,556  33,440      +269.12   +57.65   +884.16   +7.29    --
+tba_sched     17,040   10,404      +444.11   +73.71   +621.83   +8.16    57
+tba_dma_regs  590      284         +370.19   +48.69   +585.40   +12.62   32
+tba_fh_parse  7,109    3,233       +444.45   +60.05   +657.54   +6.80    37
+tba_fh_prb    3,085    2,187       +650.42   +61.50   +722.22   +10.51   34
+tba_fh_sym    8,017    4,507       +189.18   +75.58   +498.44   +8.52    46
+============  =======  ==========  ========  =======  ========  =======  ========
+
+``tba_cfr`` ran with three cores (``FLOW_CORES=3``) while other jobs shared
+the machine, and its time was not recorded. Its unit synthesis now meets the
+clock by 4 ps (it missed by 19 ps before its sums were split), and
+``tba_sched`` by 4 ps, ``tba_fh_parse`` by 2 ps and ``tba_fh_sym`` by 14 ps.
+The new CFR needs about 40 % fewer delay cells than the old RTL laid out
+with the same settings (33,440 against 54,922), because its reset, lock and
+table record are registered on entry.
+
+The whole blocks, synthesized with ``make synth`` on the same RTL, meet the
+estimate: ``tba_top`` 293,716 cells, 74,471 flip-flops, +27 ps and
+1,075,111 bits of storage; ``tba_fh_top`` 306,524 cells, 78,052 flip-flops,
++8 ps and 1,078,692 bits; ``tba_rx_top`` (RTL unchanged) 324,271 cells,
+102,926 flip-flops, +5 ps and 1,097,166 bits.
 
 Equivalence (``make equiv-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -11,14 +11,17 @@ reason.
 
    * - Item
      - Reason
-   * - Hold at 50 ps of clock uncertainty
-     - The constraints keep 50 ps of hold uncertainty for variation of the
-       clock tree at the fast corner. No unit has been laid out at 50 ps
-       since the margin was restored. The last runs at 50 ps left negative
-       hold after repair ran out of buffers on ``tba_grid`` (BC -3.42 ps),
-       ``tba_cfr`` (WC -285.70 ps) and ``tba_cpw`` (WC -207.69 ps, before its
-       configuration load was registered), and ``tba_fft`` passed at
-       BC +1.47 ps. The published unit figures were measured at 10 ps.
+   * - Hold at 50 ps met with many delay cells
+     - Every unit now meets hold at 50 ps of uncertainty, because hold repair
+       may add as many delay cells as the unit has cells. The cells cost
+       area (from a fifth of the unit's own cells in ``tba_pool`` to more
+       than its own cells in ``tba_rxsched`` and ``tba_rxdma``), and some BC
+       hold margins are thin (``tba_rxfft`` +1.79 ps, ``tba_fft`` +4.07 ps,
+       ``tba_dac`` +5.05 ps). The limit reaches the flow's repair calls
+       through ``syn/hold_buffers.tcl``, which wraps a procedure of the flow
+       scripts, so a new release of those scripts can drop it without an
+       error. Registering the CP unit's hand-over record on entry would save
+       about 3,800 of its delay cells and has not been done.
    * - Unit port budgets
      - Every unit is laid out alone with 600 ps of input and 600 ps of output
        delay on every port. In the downlink block and in the receive block a
@@ -26,12 +29,20 @@ reason.
        2,034 ps in total (600 + 600 ps of port delay plus the logic inside
        each unit) and is timed by no layout. Only the synthesis estimate of
        the whole block covers such paths.
-   * - Synthesis estimate of the DMA build
-     - ``make synth`` now fails on a missed estimate. On the present RTL
-       ``tba_top`` misses the 2,034 ps clock by 1 ps in the estimate (latest
-       path inside the first CFR stage), so the target fails until that path
-       is shortened. The fronthaul build and the receive block were not
-       synthesized again.
+   * - Thin synthesis margins
+     - The three blocks meet the synthesis estimate by 27 ps (``tba_top``),
+       8 ps (``tba_fh_top``) and 5 ps (``tba_rx_top``), and the units
+       ``tba_fh_parse``, ``tba_sched`` and ``tba_cfr`` alone by 2, 4 and
+       4 ps. Synthesis trades spare time for area, so small RTL changes can
+       turn these either way.
+   * - Random aborts around a relock judged by the run itself
+     - The shared reference model of ``tb_top`` handles one abort per
+       carrier, so ``flush_abort_runs`` works out the outcome of each symbol
+       from the ring-order and stop rules itself. Symbols whose start falls
+       within 200 cycles of an abort may be served or zero, and the run
+       accepts either per stream. On the present design every such stream
+       was served, so the zero outcome has been checked only on the design
+       before the scheduler's flush mend.
    * - Accuracy at low signal level
      - The error floor of the chain is about -78.5 dBFS. The 60 dB target
        holds at the tested levels (about -8 dBFS rms), but below about
