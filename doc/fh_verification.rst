@@ -19,7 +19,10 @@ check the DAC ports as in ``tb_top``.
 We verify the build with:
 
 - four unit testbenches, ``tb_fh_cdc``, ``tb_fh_parse``, ``tb_fh_prb`` and
-  ``tb_fh_sym``, self-checking, on fixed seeds
+  ``tb_fh_sym``, self-checking, on fixed seeds, and ``tb_fh_chain``, which
+  runs the parser, the PRB unit and the symbol unit together on 3,200
+  minimum frames of eight streams at 402.84 MHz (with and without grid
+  stalls) and measures their cycles per frame with every entry waiting
 - two checkers bound into ``tba_fh_cdc`` and ``tba_fh_sym`` in their unit
   testbenches, which state the properties of the proofs in simulation
 - two bounded SymbiYosys proofs, ``formal/fh_cdc.sby`` and
@@ -241,6 +244,21 @@ marked as such.
        when bit 0 is written with its byte strobe and leaves the other
        counters, IRQ_STATUS bits 15 and 16 stay clear and their enables are
        plain bits, and a second reset brings every word back.
+   * - ``min_frames``, ``min_frames_402``, ``min_frames_2prb`` to
+       ``min_frames_4prb``
+     - Both carriers at 100 RBs, BFP with udCompHdr, symbols 0 to 13 of
+       subframe 0, each symbol's 800 frames of one PRB (60 bytes) back to
+       back at the minimum gap from the opening of its window, at
+       390.625 MHz and 402.84 MHz, and frames of 2, 3 and 4 PRBs at
+       390.625 MHz. No overflow, FH_RECEIVED and FH_ON_TIME equal to the
+       frames sent, every other counter 0, no interrupt, and every symbol
+       against the model.
+   * - ``reset_on_cadence``
+     - A reset in each of the four cycles of the DAC cadence (the first with
+       ``o_dac_valid`` due). Every ready and valid output is low in every
+       reset cycle, a register write and read offered in the first cycle
+       after the reset are served, a frame in that cycle is dropped, and a
+       later lock with traffic passes the full checks.
    * - ``smoke_s2``, ``full_accuracy_s2``, ``full_load_short_s2``,
        ``err_frame_s2``, ``err_section_s2``, ``err_time_s2``,
        ``overflow_s2``, ``disable_s2``, ``resets_s2``, ``bringup_s2``,
@@ -301,7 +319,7 @@ must reach it in their own data.
 downlink and receive blocks, with the same target of 90 % of lines and of
 branches. Its data comes from ``tb_fh_top`` and from every testbench that
 compiles a file of the ingress list ``rtl/tba_fh_ingress.f``, that is the
-four unit testbenches. The shared core counts here through its instance in
+four unit testbenches and ``tb_fh_chain``. The shared core counts here through its instance in
 ``tb_fh_top``.
 
 What the top-level testbench does not check:
@@ -512,6 +530,17 @@ must be resolved and the parser idle.
      - the same with verdicts in one cycle
    * - ``long_s1``
      - 1,000 frames in blocks of 20 from the groups above
+   * - ``rate_402``, ``rate_402_prb2`` to ``rate_402_prb4``
+     - 1,000 frames of one to four BFP PRBs at the 402.84 MHz arrival rate
+       in front of a 32-entry FIFO model, verdicts after 4 cycles. The model
+       FIFO must never pass 32 entries
+   * - ``rate_402_mix``, ``rate_402_stall``, ``rate_402_stall_prb2``
+     - the same with error frames between good ones, and with verdict and
+       output stalls on three frames in a row
+   * - ``rate_service``, ``rate_service_prb2``, ``rate_service_mix``,
+       ``rate_service_prb100``
+     - every entry waiting at once. The run fails if the parser needs more
+       cycles per frame than the line gives
 
 What ``tb_fh_parse`` does not check:
 

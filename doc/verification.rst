@@ -347,10 +347,14 @@ tba_fft         bit-exact output against a fixed-point model of the specified
                 named by each saturation among back-to-back jobs
 tba_sched       earliest-deadline order, ties by stream, zero jobs at the grid
                 and start deadlines, page allocation under offset carriers
-                (pool high-water mark), flush
+                (pool high-water mark), flush, and a play, symbol request or
+                start due in the flush cycle (none offered after it)
 tba_dma         ring order, tail capture at the descriptor deadline, invalid
                 descriptors, burst rules, eight reads in flight, status
-                writes, abort, random latency and back-pressure
+                writes, abort, random latency and back-pressure, an abort
+                pulse on an idle ring (nothing changes), and the ring stop
+                output in every run (one pulse per stop of a running ring by
+                an abort or a low enable, none for a flush)
 tba_grid        compression rounding and saturation (32703, 32704, 32767,
                 -32768), bin mapping, slot release after a dropped fetch
 tba_timer       symbol records, TDD and DwPTS cut, commit cut-off, pulse
@@ -389,74 +393,93 @@ after a quick lock (ADVANCE near its maximum). Runs that change settings at
 a frame boundary last a little over one frame. The 20-frame timing runs are
 a target of their own, run before a release (see Run lists).
 
-===================  =========================================  ==================
-Test                 Stimulus                                   Capture check
-===================  =========================================  ==================
-``smoke``            one carrier, 100 RBs, FDD                  accuracy
-``full_accuracy``    both carriers, 100 RBs, one extended-CP    accuracy
-                     subframe per carrier, W = 32 on carrier 1
-``rand_timing``      random RB counts, CP masks, NCO, gains,    accuracy
-                     TDD pattern, DwPTS and antenna delays
-``cfr_papr``         both carriers, CFR on at 8 dB              PAPR and EVM
-``reset_relock``     reset with reads in flight, new lock       accuracy
-``late_desc``        descriptors made visible at their          none
-                     deadline and one cycle after
-``cp_ext_win``       normal and extended CP meeting with        accuracy
-                     W = 64
-``dwpts_guard``      TDD with special subframe 0, W = 64,       PAPR, EVM, zeros
-                     CFR on
-``reconfig_6_100``   carrier 0 from 6 to 100 RBs at a frame     accuracy
-                     boundary while carrier 1 runs, DwPTS
-                     24144 Ts
-``win_table``        window tables and W of both carriers       accuracy
-                     changed at a frame boundary while both
-                     carriers transmit
-``cfr_switch``       CFR thresholds, pulse and length changed   CFR model, sample
-                     at a frame boundary, delays 0 and 63       by sample
-``win_table_full``   one tone per symbol at 0.79 of full        accuracy, no
-                     scale, W from 32 to 64 taps (carrier 0)    saturation event
-                     and 64 to 24 (carrier 1) at a frame
-                     boundary
-``relock_quick``     relock in mid-symbol with CFR at 6 dB      CFR model, sample
-                     above the RMS, a pulse inside the drain,   by sample
-                     new lock as soon as the flush ends; the    (accuracy with
-                     runs ``relock_quick_bypass`` (CFR          CFR bypassed)
-                     bypassed) and ``relock_quick_max``
-                     (ADVANCE at ADVANCE_MAX, new window and
-                     pulse tables at the first commit, 16
-                     cycles after the lock) vary it
-``cfr_switch_s1``    stage 0 bypassed, stage 1 threshold,       CFR model, sample
-                     pulse and length changed at a frame        by sample
-                     boundary, delays 0, 63, 17 and 40
-``stress_s1`` to     three to five locks in one run, each       accuracy (s1, s3)
-``stress_s4``        relocked at a random point (first 200      or CFR model,
-                     cycles, before the first frame start,      sample by sample
-                     inside a symbol or anywhere in subframe    (s2, s4), of the
-                     0), pulses inside the drain and at the     last lock
-                     earliest lock, ring aborts, table writes
-                     held by the table load with doorbells
-                     behind them, CFR on and off, random banks
-                     and DDR knobs
-``crand_s1`` to      constrained-random banks for two frames    accuracy
-``crand_s8``         (RB counts, carriers up to the band
-                     edges and at the closest spacing, CP per
-                     subframe and carrier, FDD and TDD with
-                     special subframes 0 to 3, W, delays,
-                     gains), the second committed while
-                     traffic runs, doorbells before, at and
-                     after their deadlines, random DDR
-                     latency and back-pressure
-``frame_changes``    carrier 0 from 6 to 100 RBs with its IFFT  accuracy, no
-                     shifts, W from 0 to 64 and a new NCO,      saturation event
-                     carrier 1 at 0.79 of full scale from a
-                     32-tap raised cosine to a 16-tap linear
-                     ramp with a new NCO, delays growing and
-                     shrinking, a missing and a bad pulse,
-                     all at one frame boundary
-``cfr_switch_both``  both CFR stages on, thresholds, pulse      CFR model, sample
-                     and length changed at a frame boundary,    by sample
-                     delays 0, 63, 17 and 40
-===================  =========================================  ==================
+====================  =========================================  ==================
+Test                  Stimulus                                   Capture check
+====================  =========================================  ==================
+``smoke``             one carrier, 100 RBs, FDD                  accuracy
+``full_accuracy``     both carriers, 100 RBs, one extended-CP    accuracy
+                      subframe per carrier, W = 32 on carrier 1
+``rand_timing``       random RB counts, CP masks, NCO, gains,    accuracy
+                      TDD pattern, DwPTS and antenna delays
+``cfr_papr``          both carriers, CFR on at 8 dB              PAPR and EVM
+``reset_relock``      reset with reads in flight, new lock       accuracy
+``late_desc``         descriptors made visible at their          none
+                      deadline and one cycle after
+``cp_ext_win``        normal and extended CP meeting with        accuracy
+                      W = 64
+``dwpts_guard``       TDD with special subframe 0, W = 64,       PAPR, EVM, zeros
+                      CFR on
+``reconfig_6_100``    carrier 0 from 6 to 100 RBs at a frame     accuracy
+                      boundary while carrier 1 runs, DwPTS
+                      24144 Ts
+``win_table``         window tables and W of both carriers       accuracy
+                      changed at a frame boundary while both
+                      carriers transmit
+``cfr_switch``        CFR thresholds, pulse and length changed   CFR model, sample
+                      at a frame boundary, delays 0 and 63       by sample
+``win_table_full``    one tone per symbol at 0.79 of full        accuracy, no
+                      scale, W from 32 to 64 taps (carrier 0)    saturation event
+                      and 64 to 24 (carrier 1) at a frame
+                      boundary
+``relock_quick``      relock in mid-symbol with CFR at 6 dB      CFR model, sample
+                      above the RMS, a pulse inside the drain,   by sample
+                      new lock as soon as the flush ends; the    (accuracy with
+                      runs ``relock_quick_bypass`` (CFR          CFR bypassed)
+                      bypassed) and ``relock_quick_max``
+                      (ADVANCE at ADVANCE_MAX, new window and
+                      pulse tables at the first commit, 16
+                      cycles after the lock) vary it
+``cfr_switch_s1``     stage 0 bypassed, stage 1 threshold,       CFR model, sample
+                      pulse and length changed at a frame        by sample
+                      boundary, delays 0, 63, 17 and 40
+``stress_s1`` to      three to five locks in one run, each       accuracy (s1, s3)
+``stress_s4``         relocked at a random point (first 200      or CFR model,
+                      cycles, before the first frame start,      sample by sample
+                      inside a symbol or anywhere in subframe    (s2, s4), of the
+                      0), pulses inside the drain and at the     last lock
+                      earliest lock, ring aborts, table writes
+                      held by the table load with doorbells
+                      behind them, CFR on and off, random banks
+                      and DDR knobs
+``crand_s1`` to       constrained-random banks for two frames    accuracy
+``crand_s8``          (RB counts, carriers up to the band
+                      edges and at the closest spacing, CP per
+                      subframe and carrier, FDD and TDD with
+                      special subframes 0 to 3, W, delays,
+                      gains), the second committed while
+                      traffic runs, doorbells before, at and
+                      after their deadlines, random DDR
+                      latency and back-pressure
+``frame_changes``     carrier 0 from 6 to 100 RBs with its IFFT  accuracy, no
+                      shifts, W from 0 to 64 and a new NCO,      saturation event
+                      carrier 1 at 0.79 of full scale from a
+                      32-tap raised cosine to a 16-tap linear
+                      ramp with a new NCO, delays growing and
+                      shrinking, a missing and a bad pulse,
+                      all at one frame boundary
+``cfr_switch_both``   both CFR stages on, thresholds, pulse      CFR model, sample
+                      and length changed at a frame boundary,    by sample
+                      delays 0, 63, 17 and 40
+``stop_by_enable``,   one carrier, reads of 983 cycles, the      counters 0,
+``stop_by_abort``     ring stopped by RING_CTRL = 0 or 3 while   statuses, zero
+                      a grid burst is in flight                  output
+``abort_idle_ring``   descriptors for symbols 0 to 5 on a ring   accuracy of
+                      never enabled, an abort pulse after        symbols 3 to 5,
+                      symbol 3's acceptance, then enable and     statuses, no
+                      doorbell before its deadline               grid late count
+``flush_abort_grid``  an abort and a relock while a grid burst   accuracy of the
+                      is in flight, a new lock with symbol 0     new symbols 1 and
+                      missing (``_c1`` in the release list for   2, zero symbol 0
+                      carrier 1)
+``flush_abort_runs``  aborts of running rings at fixed times     counters,
+                      around a relock, random banks and read     statuses and
+                      latency (seeds 304 to 307 in the release   samples per
+                      list)                                      stream
+``flush_idle_ring``   a relock 0 to 3 cycles after a record      flush ends at
+                      with idle rings                            r + 1,027 exactly
+``reset_on_cadence``  a reset on each of the four cadence        every valid and
+                      phases                                     ready low in reset
+====================  =========================================  ==================
 
 Window table changes are checked by the model, which takes both windows of
 a symbol from its own table and W. In ``win_table`` and ``win_change`` the
