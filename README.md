@@ -236,12 +236,15 @@ Downlink block:
 | Storage | 1,071,742 bits (at most 1.1 Mbit) | `make synth` |
 | Synthesis at the slow corner | 286,246 cells, 71,102 flip-flops, +10 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized block against RTL | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
-| Unit layouts at both corners (928d228, `tba_regs` on the release RTL) | all 12 units routed with no router violation and no negative setup or hold slack at WC and BC | `make pnr` (the downlink's 12 of its 24 units) |
-| Routed netlists against RTL (as the layouts) | all 12 units proved equal | `make equiv` (the downlink's 12 of its 24 units) |
+| Unit layouts at both corners, 50 ps hold uncertainty (5bab6d2; `tba_sched`, `tba_cfr` and `tba_dma_regs` on b29adb3, the RTL of this landing) | all 13 units routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; least margins +87.69 ps WC setup (`tba_dma`) and +4.07 ps BC hold (`tba_fft`); hold repair adds 284 to 33,440 delay cells a unit (implementation notes) | `make pnr` (the downlink's 13 of its 30 units) |
+| Routed netlists against RTL (as the layouts) | all 13 units proved equal | `make equiv` (the downlink's 13 of its 30 units) |
 | Synthesized block at gate level | leaves reset from unknown state with all 13 control outputs known; passes `tb_top:smoke` with its accuracy check (600,656 cycles, 70.20 to 70.22 dB) | `make gatesim`, `make gatesim-top` |
 | Storage and synthesis on the core split (7f9f430) | 1,071,806 bits (64 flip-flops more than the release), 284,352 cells, 71,166 flip-flops, +8 ps estimated setup slack | `make synth` |
 | Synthesized block against RTL (7f9f430) | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
 | Units the core split changed or added (7f9f430) | `tba_regs` (21,804 cells, +351 / +52 ps setup / hold at WC, +575 / +16 at BC), `tba_dma_regs` (590 cells, +373 / +23, +586 / +23) and `tba_grid` (9,913 cells, +439 / +47, +621 / +17) routed with no router violation, both delays on every port, and each routed netlist proved equal to its RTL | `make pnr-tba_regs`, `pnr-tba_dma_regs`, `pnr-tba_grid` and their `equiv-` targets |
+| Storage and synthesis on this landing's RTL (b29adb3) | 1,075,111 bits (at most 1.1 Mbit), 293,716 cells, 74,471 flip-flops, +27 ps estimated setup slack | `make synth` |
+| Synthesized block against RTL (b29adb3) | proved equal | `make equiv-synth-tba_top` |
+| Ring stops and relock flushes (this landing) | a ring stopped by its enable or by an abort during a grid burst counts nothing; an abort pulse on an idle ring stops nothing and the symbols it left open are served; no hand-off, symbol request or start of the old lock after a relock flush, the new symbol 1 in its own slot, no job table overflow under random aborts around a relock, and every flush with idle rings ends at r + 1,027; all in both simulators | `make test` (`tb_top:stop_by_enable`, `stop_by_abort`, `abort_idle_ring`, `flush_abort_grid`, `flush_abort_runs`, `flush_idle_ring`, `reset_on_cadence`) |
 
 Fronthaul build of the downlink block (`tba_fh_top`). Rows marked fbb9e1c
 were measured on that RTL, whose symbol unit later lost an unreachable
@@ -255,12 +258,13 @@ deferred completion and took its completion test as an AND of terms
 | RB count change at a commit and frameId from 255 to 0, one frame at full load | 5,021,277 cycles, 1,916 frames all on time and every other counter 0, 132 and 129 symbols per stream checked against the model, in the team's simulator | `make regress` (`tb_fh_top:rb_change_wrap`) |
 | Four frames of TDD with DwPTS changes, full load, 390.625 MHz, random send times in the window | 19.8 M cycles, 3,847 frames all on time and every other counter 0, 263 and 258 symbols checked per stream on carriers 0 and 1, worst symbol 67.59 dB, largest sample error 3.7 LSB, in the team's simulator | `make regress` (`tb_fh_top:tdd_dwpts4`) |
 | Four frames at 156.25 MHz with compressed sections, full load | 19.8 M cycles, 6,867 frames all on time and every other counter 0, 520 and 518 symbols per stream, worst symbol 68.58 dB, largest sample error 3.7 LSB, in the team's simulator | `make regress` (`tb_fh_top:slow_bfp4`) |
-| Reception window and FIFO (specification) | a frame is on time when all its beats reach the port from 35,867 to 22,309 cycles before its symbol's first DAC sample (13,558 cycles, 27.6 us); the seal at 21,600 cycles before the symbol's output start; a FIFO of 32 entries against a largest backlog of about 12 at 402.84 MHz | `doc/fh_interface.rst` |
+| Reception window and FIFO (specification) | a frame is on time when all its beats reach the port from 35,867 to 22,309 cycles before its symbol's first DAC sample (13,558 cycles, 27.6 us); the seal at 21,600 cycles before the symbol's output start; a FIFO of 32 entries; minimum frames at 402.84 MHz take 12 core cycles each against 12.2 of arrival, with a largest backlog of 1 entry, and 8 entries with planted verdict and output stalls (`tb_fh_chain:rate_402`, `tb_fh_parse:rate_402_stall`) | `doc/fh_interface.rst` |
 | Outcome table, every row at the top level, each checked against the model with its counter and the DAC samples | corrupt, filtered, unsupported, unknown eAxC, format and not transmitted (`err_frame`), section faults (`err_section`), early, late, sequence, duplicate and missing with interrupt bit 15 (`err_time`), overflow with interrupt bit 16 (`overflow`), ingress disabled and a relock in mid-frame (`disable`), a frame cut by its seal at 156.25 and 390.625 MHz (`seal_cut`), each reset alone in mid-frame with a frame in the first stream cycle after it dropped and uncounted (`resets`), carrier 1 brought up while carrier 0 runs (`bringup`), TDD with DwPTS and extended CP (`tdd_ext`), a unit that sends only scheduled PRBs (`sched_only`), the register page (`regmap`); all pass in both simulators | `make test` (`tb_fh_top:*`) |
-| Unit syntheses and layouts at both corners (fbb9e1c, `tba_fh_sym` on the landing's RTL) | `tba_fh_cdc` 7,408 cells, +659 / +51 ps setup / hold at WC and +727 / +18 at BC on the core clock, +1,211 / +53 and +1,550 / +18 on the stream clock, worst crossing path +1,499 ps at WC against its 2,034 ps bound; `tba_fh_parse` 6,787 cells, +616 / +22, +700 / +17; `tba_fh_prb` 3,082 cells, +654 / +20, +723 / +18; `tba_fh_regs` 3,324 cells, +297 / +29, +551 / +20; `tba_fh_sym` on the landing's RTL 7,986 cells, +465 / +54, +635 / +20; no router violation, both delays on every port | `make pnr-fh` |
+| Unit layouts at both corners, 50 ps hold uncertainty (5bab6d2; `tba_fh_parse`, `tba_fh_prb` and `tba_fh_sym` on b29adb3) | all five units routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC on either clock; least margins +189.18 ps WC setup (`tba_fh_sym`) and +6.12 ps BC hold (`tba_fh_cdc`); the crossing paths were not measured again against their 2,034 ps bound | `make pnr-fh` |
 | Routed netlists against RTL (as the layouts) | all five equal; `tba_fh_cdc`'s check, with two clocks, does not look for glitches on clocks and resets | `make equiv-fh` |
-| Storage and synthesis | 1,075,302 bits (at most 1.1 Mbit), 296,765 cells, 74,662 flip-flops, +35 ps estimated setup slack at 491.52 MHz | `make synth` |
-| Synthesized build against RTL | proved equal (118 macros compared at their pins, two clocks as above) | `make equiv-synth-tba_fh_top` |
+| Storage and synthesis (b29adb3) | 1,078,692 bits (at most 1.1 Mbit), 306,524 cells, 78,052 flip-flops, +8 ps estimated setup slack at 491.52 MHz | `make synth` |
+| Synthesized build against RTL (b29adb3) | proved equal (two clocks as above) | `make equiv-synth-tba_fh_top` |
+| Minimum frames back to back (this landing) | 800 one-PRB frames of 60 bytes per symbol at the minimum gap, symbols 0 to 13 of both carriers at 100 RBs, at 390.625 and 402.84 MHz, and frames of 2 to 4 PRBs at 390.625 MHz: no overflow, every frame on time, every other counter 0, every symbol against the model, in both simulators | `make test` (`tb_fh_top:min_frames*`) |
 | Synthesized build at gate level | all 7 control outputs known over 2,488 cycles from unknown state through both resets and each reset alone; passes `tb_fh_top:smoke` with its model and accuracy checks (200,820 cycles, 87 frames, 69.96 to 70.00 dB on the three antennas with signal) | `make gatesim-fh`, `make gatesim-fh-top` |
 | Proofs | stream FIFO at 4 entries, both resets, the core clock the faster: order, exactly once, room and fill, whole frames, both sides running within 8 cycles of each clock, bounded at depth 30; symbol unit at full size: grants only to an on-time frame of the bound symbol before its seal, done, error or zero, written bits only from a good END, masks stable under a reading job, bounded at depth 14 (first commits at step 13). Three faults found and fixed in the units on the way | `make formal` (`fh_cdc`, `fh_sym`) |
 | Mutants of the fronthaul units | 12 rows (M48 to M51, M53 to M60): 10 caught by their unit runs, M50 and M54 proved equivalent | `make mutants` |
@@ -292,7 +296,7 @@ Receive block:
 | Storage | 1,097,166 bits (budget 1.1 Mbit), of which the pool's 113 pages hold 925,696; the report lists every unit | `make synth` |
 | Synthesis at the slow corner | 324,271 cells, 102,926 flip-flops, +5 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized block against RTL | proved equal (125 macros compared at their pins) | `make equiv-synth-tba_rx_top` |
-| Unit layouts at both corners (928d228, `tba_rx_pool` on 7bff076, `tba_rxdma`, `tba_rx_regs` and `tba_prach` on the release RTL) | all 12 units (the eleven units and the 113-page pool) routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; no fixed die and no RTL change for timing | `make pnr-rx` |
+| Unit layouts at both corners, 50 ps hold uncertainty (5bab6d2, the receive RTL unchanged since the release) | all 12 units (the eleven units and the 113-page pool) routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; least margins +91.43 ps WC setup (`tba_prach`) and +1.79 ps BC hold (`tba_rxfft`); no fixed die and no RTL change for timing | `make pnr-rx` |
 | Routed netlists against RTL (as the layouts) | all 12 units proved equal | `make equiv-rx` |
 | Synthesized block at gate level | leaves reset from unknown state with all 10 control outputs known; passes `tb_rx_top:smoke` with its model check (122,321 cycles, 4 slots, 68.88 to 73.03 dB) | `make gatesim-rx`, `make gatesim-rx-top` |
 
@@ -302,8 +306,8 @@ Both blocks:
 |---|---|---|
 | Line and branch coverage of the RTL (unit and top-level runs of the landing list, each block or build from its own testbenches), on the landing's RTL | DMA build 95.0 % of lines (2,814 of 2,961) and 95.9 % of branches (3,493 of 3,644); fronthaul build 95.5 % of lines (1,651 of 1,728) and 94.7 % of branches (1,889 of 1,994); receive block 94.6 % of lines (3,484 of 3,681) and 95.3 % of branches (3,259 of 3,420); all merged 95.0 % of lines (7,949 of 8,370) and 95.4 % of branches (8,641 of 9,058); at least 90 % each. The known failure `tb_rx_top:comp_tone` adds no data | `make coverage` |
 | Cover bins of the test plan | 167 of 170 hit in CI, all 56 of the receive block and all 39 of the fronthaul build among them; the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
-| Proofs | page allocator, downlink scheduler progress and hand-off (order per stream, one grid per stream, nothing lost or handed twice) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction, its flush drain checked to depth 24; the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order and flush drops proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation, and its drain ends within 237 cycles that other page returns do not hold off. The write master's proof found a restart from ERROR on a run rise just before a header error and a slot-size check that passed a negative limit, both fixed | `make formal` |
-| Mutants | of 58 deliberate faults (30 of the downlink, 16 of the receive block, 12 of the fronthaul ingress), 51 caught by their tests, 5 proved equivalent, 2 waived with their reasons; the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
+| Proofs | page allocator, downlink scheduler progress and hand-off (order per stream, one grid per stream, nothing lost or handed twice, no symbol request, start or play from a relock flush to the end of its drain) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction, its flush drain checked to depth 24; the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order and flush drops proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation, and its drain ends within 237 cycles that other page returns do not hold off. The write master's proof found a restart from ERROR on a run rise just before a header error and a slot-size check that passed a negative limit, both fixed | `make formal` |
+| Mutants | of 58 deliberate faults (30 of the downlink, 16 of the receive block, 12 of the fronthaul ingress), 51 caught by their tests, 5 proved equivalent, 2 waived with their reasons (M18 left with its line when the CFR's sums were split, M61 drawn in its place did not build and left too, and M62 took its place); the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Release list | every line of both lists passed in both simulators on the release RTL with the testbench of commit 014746d, the one known failure `tb_rx_top:comp_tone` aside: 413 lines (the 334 landing lines, the two testbenches without a list and the 77 release lines), 226 of the downlink and 187 of the receive block, 412 passing runs in each simulator, with the two simulators side by side on four jobs each, beside a CI run. The later testbench commits (one sample helper for the meter checks, one run-line setting check, one helper of the model self-tests) ran in CI's landing lists only | `make regress` |
 | Release list of the fronthaul build | not run in full; its frame-long runs `full_load20`, `rb_change_wrap`, `tdd_dwpts4` and `slow_bfp4` passed in the team's simulator on the landing's RTL (figures in the fronthaul build's table) | `make regress` |
 | CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), landing list of 334 lines for both blocks, 4 of them run in Verilator alone and 2 in the team's simulator alone, and two testbenches that run once without a list, so 332 runs in the team's simulator and 334 in Verilator (one of them the known failure `tb_rx_top:comp_tone`); the release list adds 77 lines | 12.9 minutes of wall time and 85.7 core-minutes of user and system time (5,013 s user, 129 s system) on the last commit that changes a test, with the machine otherwise nearly idle; the build folder peaked at 977 MB (sampled every 10 s) and held 215 MB at the end. An earlier run with the release list beside it took 33.6 minutes and 98.2 core-minutes (at most 30 minutes and 120 core-minutes) | `make ci` |
