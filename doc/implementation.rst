@@ -351,7 +351,14 @@ The whole blocks, synthesized with ``make synth`` on the same RTL, meet the
 estimate: ``tba_top`` 293,716 cells, 74,471 flip-flops, +27 ps and
 1,075,111 bits of storage; ``tba_fh_top`` 306,524 cells, 78,052 flip-flops,
 +8 ps and 1,078,692 bits; ``tba_rx_top`` (RTL unchanged) 324,271 cells,
-102,926 flip-flops, +5 ps and 1,097,166 bits.
+102,926 flip-flops, +5 ps and 1,097,166 bits. The synthesized netlists
+of both downlink builds were proved equal to their RTL
+(``make equiv-synth-tba_top``, ``make equiv-synth-tba_fh_top``), and both
+pass their gate-level runs (``make gatesim``, ``gatesim-top``,
+``gatesim-fh``, ``gatesim-fh-top``): 13 and 7 control outputs known from
+an unknown state through reset, ``tb_top:smoke`` over 600,656 cycles at
+70.20 to 70.22 dB and ``tb_fh_top:smoke`` with 87 frames at 69.96 to
+70.00 dB.
 
 Equivalence (``make equiv-UNIT``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

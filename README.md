@@ -238,7 +238,7 @@ Downlink block:
 | Synthesized block against RTL | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
 | Unit layouts at both corners, 50 ps hold uncertainty (5bab6d2; `tba_sched`, `tba_cfr` and `tba_dma_regs` on b29adb3, the RTL of this landing) | all 13 units routed with no router violation, both delays on every port, and no negative setup or hold slack at WC and BC; least margins +87.69 ps WC setup (`tba_dma`) and +4.07 ps BC hold (`tba_fft`); hold repair adds 284 to 33,440 delay cells a unit (implementation notes) | `make pnr` (the downlink's 13 of its 30 units) |
 | Routed netlists against RTL (as the layouts) | all 13 units proved equal | `make equiv` (the downlink's 13 of its 30 units) |
-| Synthesized block at gate level | leaves reset from unknown state with all 13 control outputs known; passes `tb_top:smoke` with its accuracy check (600,656 cycles, 70.20 to 70.22 dB) | `make gatesim`, `make gatesim-top` |
+| Synthesized block at gate level (release RTL, and again on b29adb3 with the same figures) | leaves reset from unknown state with all 13 control outputs known; passes `tb_top:smoke` with its accuracy check (600,656 cycles, 70.20 to 70.22 dB) | `make gatesim`, `make gatesim-top` |
 | Storage and synthesis on the core split (7f9f430) | 1,071,806 bits (64 flip-flops more than the release), 284,352 cells, 71,166 flip-flops, +8 ps estimated setup slack | `make synth` |
 | Synthesized block against RTL (7f9f430) | proved equal (118 macros compared at their pins) | `make equiv-synth-tba_top` |
 | Units the core split changed or added (7f9f430) | `tba_regs` (21,804 cells, +351 / +52 ps setup / hold at WC, +575 / +16 at BC), `tba_dma_regs` (590 cells, +373 / +23, +586 / +23) and `tba_grid` (9,913 cells, +439 / +47, +621 / +17) routed with no router violation, both delays on every port, and each routed netlist proved equal to its RTL | `make pnr-tba_regs`, `pnr-tba_dma_regs`, `pnr-tba_grid` and their `equiv-` targets |
@@ -265,7 +265,7 @@ deferred completion and took its completion test as an AND of terms
 | Storage and synthesis (b29adb3) | 1,078,692 bits (at most 1.1 Mbit), 306,524 cells, 78,052 flip-flops, +8 ps estimated setup slack at 491.52 MHz | `make synth` |
 | Synthesized build against RTL (b29adb3) | proved equal (two clocks as above) | `make equiv-synth-tba_fh_top` |
 | Minimum frames back to back (this landing) | 800 one-PRB frames of 60 bytes per symbol at the minimum gap, symbols 0 to 13 of both carriers at 100 RBs, at 390.625 and 402.84 MHz, and frames of 2 to 4 PRBs at 390.625 MHz: no overflow, every frame on time, every other counter 0, every symbol against the model, in both simulators | `make test` (`tb_fh_top:min_frames*`) |
-| Synthesized build at gate level | all 7 control outputs known over 2,488 cycles from unknown state through both resets and each reset alone; passes `tb_fh_top:smoke` with its model and accuracy checks (200,820 cycles, 87 frames, 69.96 to 70.00 dB on the three antennas with signal) | `make gatesim-fh`, `make gatesim-fh-top` |
+| Synthesized build at gate level (b29adb3) | all 7 control outputs known over 2,488 cycles from unknown state through both resets and each reset alone; passes `tb_fh_top:smoke` with its model and accuracy checks (200,820 cycles, 87 frames, 69.96 to 70.00 dB on the three antennas with signal) | `make gatesim-fh`, `make gatesim-fh-top` |
 | Proofs | stream FIFO at 4 entries, both resets, the core clock the faster: order, exactly once, room and fill, whole frames, both sides running within 8 cycles of each clock, bounded at depth 30; symbol unit at full size: grants only to an on-time frame of the bound symbol before its seal, done, error or zero, written bits only from a good END, masks stable under a reading job, bounded at depth 14 (first commits at step 13). Three faults found and fixed in the units on the way | `make formal` (`fh_cdc`, `fh_sym`) |
 | Mutants of the fronthaul units | 12 rows (M48 to M51, M53 to M60): 10 caught by their unit runs, M50 and M54 proved equivalent | `make mutants` |
 
