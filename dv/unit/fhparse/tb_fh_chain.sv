@@ -211,8 +211,14 @@ module tb_fh_chain;
   assign beat_valid = rst_n && (fifo.size() > 0);
   assign beat = (fifo.size() > 0) ? fifo[0] : '0;
 
-  always @(posedge clk) begin
-    if (beat_valid && beat_ready) begin
+  // The handshake is sampled at the edge and the entry leaves the queue at
+  // the next falling edge, so the parser never sees the queue move under it
+  bit taken_r = 1'b0;
+
+  always @(posedge clk) taken_r <= beat_valid && beat_ready;
+
+  always @(negedge clk) begin
+    if (taken_r) begin
       if (fifo[0].sof) begin
         if (sof_first < 0) sof_first = cycle;
         sof_last = cycle;
@@ -345,10 +351,10 @@ module tb_fh_chain;
         int cyc;
         cyc = int'(line_sum / 10 - line_acc / 10);
         foreach (beats[i]) begin
-          @(posedge clk);
+          @(negedge clk);
           fifo.push_back(beats[i]);
         end
-        repeat (cyc - beats.size()) @(posedge clk);
+        repeat (cyc - beats.size()) @(negedge clk);
       end
       line_acc = line_sum;
     end
