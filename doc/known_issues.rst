@@ -284,6 +284,15 @@ reason.
      - If the stream side is reset while an overflow cut mark waits for
        room, the mark is lost, and the frame counts FH_CORRUPT instead of
        FH_OVERFLOW. Only a stream beyond its specified rate overflows.
+   * - Grid done after the last beats checked in the unit run only
+     - The PRB unit now claims a frame's END while the beats of its last PRB
+       may still be written, and the symbol unit holds every grid done until
+       the PRB unit's pending flag falls. The PRB unit's assertion that an
+       END waits for its beats went with that change. No assertion in the
+       RTL states the new rule at the ports, because a report that waits in
+       its register may leave while another stream's beats are written.
+       ``tb_fh_sym`` fails a grid done of a stream whose writes are pending,
+       and the top-level runs check every sample.
    * - Fronthaul unit runs kept apart from races
      - ``tb_fh_sym`` keeps its queries and claims a few cycles away from
        seals, slot frees and zero notices, never overlaps a query with the
