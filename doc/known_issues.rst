@@ -319,16 +319,16 @@ reason.
        ends with no verdict. Their pass lines say that glitches on clocks
        and resets are not looked for; the crossing rests on the stream FIFO's
        proof and unit runs.
-   * - CI time with the fronthaul build
-     - The one ``.ci/run`` of the fronthaul build on this machine passed in
-       54 minutes of wall time and 322 core-minutes, with layouts,
-       equivalence checks and frame-long runs sharing the machine for its
-       first half, so it overstates an idle run. Measured item by item on a
-       loaded machine, the fronthaul build adds about 35 core-minutes (its
-       top-level list about 14 in both simulators with the Verilator build,
-       its unit lists about 6, lint and design lint about 1, the two proofs
-       about 8 with the symbol unit's cover task left out, its mutant rows
-       under 1) to the 86 core-minutes that main measured before, which
-       puts an idle run near 120, above the 90 aimed at. No idle run was
-       measured.
-
+   * - CI time above its budget
+     - ``.ci/run`` on this landing, on a clean clone with an empty HOME and
+       nothing else running on 8 cores, passed in 24.3 minutes of wall time
+       and 166 core-minutes (9,573 s user, 385 s system), above the 120
+       core-minutes allowed and the 90 aimed at. The top-level lists take
+       most of it: from the run's own timings, ``tb_rx_top`` about 60
+       core-minutes in the two simulators, ``tb_top`` about 35 (25 of them in
+       the coverage build of Verilator) and ``tb_fh_top`` about 11. On a
+       machine with two cores the run would take well over an hour. Running
+       each top-level line of the landing list in one simulator only, with
+       the release list keeping both, would bring it near the budget. That
+       has not been done, because it changes what each landing checks in
+       the team's simulator.

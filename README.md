@@ -304,13 +304,13 @@ Both blocks:
 
 | Target | Figure | Make target |
 |---|---|---|
-| Line and branch coverage of the RTL (unit and top-level runs of the landing list, each block or build from its own testbenches), on the landing's RTL | DMA build 95.0 % of lines (2,814 of 2,961) and 95.9 % of branches (3,493 of 3,644); fronthaul build 95.5 % of lines (1,651 of 1,728) and 94.7 % of branches (1,889 of 1,994); receive block 94.6 % of lines (3,484 of 3,681) and 95.3 % of branches (3,259 of 3,420); all merged 95.0 % of lines (7,949 of 8,370) and 95.4 % of branches (8,641 of 9,058); at least 90 % each. The known failure `tb_rx_top:comp_tone` adds no data | `make coverage` |
+| Line and branch coverage of the RTL (unit and top-level runs of the landing list, each block or build from its own testbenches), on this landing's RTL | DMA build 95.2 % of lines (2,836 of 2,979) and 96.2 % of branches (3,508 of 3,648); fronthaul build 94.3 % of lines (1,832 of 1,942) and 94.3 % of branches (2,181 of 2,312); receive block 94.6 % of lines (3,484 of 3,681) and 95.3 % of branches (3,259 of 3,420); all merged 94.8 % of lines (8,152 of 8,602) and 95.4 % of branches (8,948 of 9,380); at least 90 % each. The known failure `tb_rx_top:comp_tone` adds no data | `make coverage` |
 | Cover bins of the test plan | 167 of 170 hit in CI, all 56 of the receive block and all 39 of the fronthaul build among them; the other 3 listed with their reasons (a late symbol, which the specification rules out at the top level, and two relock bins reached by the release list) | `make coverage` |
 | Proofs | page allocator, downlink scheduler progress and hand-off (order per stream, one grid per stream, nothing lost or handed twice, no symbol request, start or play from a relock flush to the end of its drain) proved by k-induction; the receive write master's AXI write rules, header order, producer index steps and header error stop proved by induction, its flush drain checked to depth 24; the receive scheduler's queue bounds, one hand-off per job in push order, PRACH order and flush drops proved by k-induction with the window and PRACH units' admission rule assumed and checked in simulation, and its drain ends within 237 cycles that other page returns do not hold off. The write master's proof found a restart from ERROR on a run rise just before a header error and a slot-size check that passed a negative limit, both fixed | `make formal` |
 | Mutants | of 58 deliberate faults (30 of the downlink, 16 of the receive block, 12 of the fronthaul ingress), 51 caught by their tests, 5 proved equivalent, 2 waived with their reasons (M18 left with its line when the CFR's sums were split, M61 drawn in its place did not build and left too, and M62 took its place); the 4 deliberate test bugs all caught (three by `tb_top:full_load_short`, the receive window a sample late by `tb_rx_top:smoke`) | `make mutants` |
 | Release list | every line of both lists passed in both simulators on the release RTL with the testbench of commit 014746d, the one known failure `tb_rx_top:comp_tone` aside: 413 lines (the 334 landing lines, the two testbenches without a list and the 77 release lines), 226 of the downlink and 187 of the receive block, 412 passing runs in each simulator, with the two simulators side by side on four jobs each, beside a CI run. The later testbench commits (one sample helper for the meter checks, one run-line setting check, one helper of the model self-tests) ran in CI's landing lists only | `make regress` |
 | Release list of the fronthaul build | not run in full; its frame-long runs `full_load20`, `rb_change_wrap`, `tdd_dwpts4` and `slow_bfp4` passed in the team's simulator on the landing's RTL (figures in the fronthaul build's table) | `make regress` |
 | CI run time (`.ci/run` on a clean clone with an empty HOME, 8 cores), landing list of 334 lines for both blocks, 4 of them run in Verilator alone and 2 in the team's simulator alone, and two testbenches that run once without a list, so 332 runs in the team's simulator and 334 in Verilator (one of them the known failure `tb_rx_top:comp_tone`); the release list adds 77 lines | 12.9 minutes of wall time and 85.7 core-minutes of user and system time (5,013 s user, 129 s system) on the last commit that changes a test, with the machine otherwise nearly idle; the build folder peaked at 977 MB (sampled every 10 s) and held 215 MB at the end. An earlier run with the release list beside it took 33.6 minutes and 98.2 core-minutes (at most 30 minutes and 120 core-minutes) | `make ci` |
-| CI run time with the fronthaul build (`.ci/run` on a clean clone with an empty HOME, 8 cores, the landing lists: 404 passing runs in the team's simulator and 406 in Verilator, with the known failure `tb_rx_top:comp_tone` beside them) | passed in 54.3 minutes of wall time and 322 core-minutes (18,681 s user, 641 s system), measured while other jobs (layouts, equivalence, frame-long runs) shared the machine for its first half, so these figures are high; the fronthaul build's own items measured 35 core-minutes on a loaded machine (see the known issues) | `make ci` |
+| CI run time on this landing (`.ci/run` on a clean clone with an empty HOME, 8 cores, nothing else running; the landing lists give 435 passing runs in the team's simulator and 437 in Verilator, with the known failure `tb_rx_top:comp_tone` beside them, 58 mutants and 4 test bugs) | passed in 24.3 minutes of wall time and 166 core-minutes (9,573 s user, 385 s system), above the 120 core-minutes allowed and the 90 aimed at (see the known issues); the build folder peaked at about 1.1 GB (sampled every 10 s) | `make ci` |
 
 Open items are listed in `doc/known_issues.rst`.
